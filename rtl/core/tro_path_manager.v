@@ -1,0 +1,111 @@
+`include "tro_defs.vh"
+
+module tro_path_manager #(
+    parameter PATHS   = `TRO_PATHS,
+    parameter BUNDLES = `TRO_BUNDLES
+) (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    // Configuration
+    input  wire [PATHS-1:0]                       cfg_path_enable,
+    input  wire [PATHS*`TRO_BUNDLE_ID_W-1:0]      cfg_path_bundle,
+    input  wire [PATHS*`TRO_POSITION_W-1:0]       cfg_path_position,
+    input  wire [BUNDLES-1:0]                     cfg_leader,
+    input  wire [15:0]                            cfg_power_timeout,
+    input  wire [15:0]                            cfg_holdoff,
+    input  wire [15:0]                            cfg_bundle_timeout,
+    input  wire [15:0]                            cfg_degrade_threshold,
+    input  wire [15:0]                            cfg_recover_threshold,
+    input  wire [15:0]                            cfg_down_threshold,
+    input  wire [15:0]                            cfg_health_hold,
+    input  wire [15:0]                            cfg_low_load,
+    input  wire [15:0]                            cfg_high_load,
+    input  wire [15:0]                            cfg_park_hold,
+    input  wire [`TRO_SLOT_ID_W-1:0]              cfg_backlog_limit,
+    input  wire [`TRO_WEIGHT_W-1:0]               cfg_weight_active,
+    input  wire [`TRO_WEIGHT_W-1:0]               cfg_weight_degraded,
+
+    // PHY power handshake
+    output wire [PATHS-1:0]                       phy_pwr_req,
+    input  wire [PATHS-1:0]                       phy_pwr_ack,
+
+    // Receive status and health events per path
+    input  wire [PATHS-1:0]                       lock,
+    input  wire [PATHS-1:0]                       lock_lost,
+    input  wire [PATHS-1:0]                       verdict_valid,
+    input  wire [PATHS*8-1:0]                     verdict_corrected,
+    input  wire [PATHS-1:0]                       verdict_escalate,
+    input  wire [PATHS-1:0]                       nak_event,
+    input  wire [PATHS-1:0]                       timeout_event,
+
+    // Partner state from link receive
+    input  wire [PATHS-1:0]                       ls_valid,
+    input  wire [PATHS*`TRO_LINK_STATE_W-1:0]     ls_word,
+    input  wire [PATHS-1:0]                       rx_health_valid,
+    input  wire [PATHS*`TRO_POSITIONS-1:0]        rx_health_in,
+    input  wire [PATHS-1:0]                       ctl_valid,
+    input  wire [PATHS*`TRO_SLOT_W-1:0]           ctl_info_in,
+
+    // Drain status from the paths
+    input  wire [PATHS-1:0]                       window_empty,
+    input  wire [PATHS-1:0]                       entries_free,
+    input  wire [PATHS*3-1:0]                     pending_count,
+
+    // Load and wake requests
+    input  wire                                   grant_valid,
+    input  wire [`TRO_BUNDLE_ID_W-1:0]            grant_bundle,
+    input  wire [BUNDLES*`TRO_SLOT_ID_W-1:0]      backlog,
+    input  wire [PATHS-1:0]                       wake_req,
+
+    // Path control
+    output wire [PATHS*`TRO_PSTATE_W-1:0]         path_state,
+    output wire [PATHS*`TRO_WEIGHT_W-1:0]         path_weight,
+    output wire [PATHS-1:0]                       path_usable,
+    output wire [PATHS-1:0]                       path_standby,
+    output wire [PATHS-1:0]                       path_restart,
+    output wire [PATHS-1:0]                       path_down,
+    output wire [PATHS-1:0]                       tx_enable,
+    output wire [PATHS-1:0]                       tx_epoch,
+    output wire [PATHS-1:0]                       rx_epoch,
+    output wire [PATHS-1:0]                       slice_clock_enable,
+
+    // Content sent to the partner
+    output wire [PATHS*`TRO_LINK_STATE_W-1:0]     ls_word_out,
+    output wire [PATHS*`TRO_POSITIONS-1:0]        rx_health_out,
+    output wire [PATHS*`TRO_SLOT_W-1:0]           ctl_info_out,
+
+    // Bundle control
+    output wire [BUNDLES-1:0]                     bundle_usable,
+    output wire [BUNDLES-1:0]                     bundle_init,
+    output wire [BUNDLES-1:0]                     bundle_flush,
+
+    // Interrupt events
+    output wire [PATHS-1:0]                       event_power_timeout,
+    output wire [PATHS-1:0]                       event_mismatch,
+    output wire [PATHS-1:0]                       event_down
+);
+
+    // Interface only: outputs held inactive until the unit is built
+    assign phy_pwr_req = {PATHS{1'b0}};
+    assign path_state = {(PATHS * `TRO_PSTATE_W) {1'b0}};
+    assign path_weight = {(PATHS * `TRO_WEIGHT_W) {1'b0}};
+    assign path_usable = {PATHS{1'b0}};
+    assign path_standby = {PATHS{1'b0}};
+    assign path_restart = {PATHS{1'b0}};
+    assign path_down = {PATHS{1'b0}};
+    assign tx_enable = {PATHS{1'b0}};
+    assign tx_epoch = {PATHS{1'b0}};
+    assign rx_epoch = {PATHS{1'b0}};
+    assign slice_clock_enable = {PATHS{1'b0}};
+    assign ls_word_out = {(PATHS * `TRO_LINK_STATE_W) {1'b0}};
+    assign rx_health_out = {(PATHS * `TRO_POSITIONS) {1'b0}};
+    assign ctl_info_out = {(PATHS * `TRO_SLOT_W) {1'b0}};
+    assign bundle_usable = {BUNDLES{1'b0}};
+    assign bundle_init = {BUNDLES{1'b0}};
+    assign bundle_flush = {BUNDLES{1'b0}};
+    assign event_power_timeout = {PATHS{1'b0}};
+    assign event_mismatch = {PATHS{1'b0}};
+    assign event_down = {PATHS{1'b0}};
+
+endmodule
