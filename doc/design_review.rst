@@ -1,0 +1,202 @@
+Troilite-LL design review
+=========================
+
+The architecture was reviewed before design work began, by reviewers who had
+no part in it and saw only the requirements and the plan. They worked
+concrete cases through it, recomputed its budgets and reported the faults
+they could show. Each fault below was fixed in the plan before any RTL was
+written. A second review of the fixed plan found six more cases (SR-1 to
+SR-6), which the interface specification settles.
+
+"Protocol model (messages)" and "protocol model (replay pipeline)" are the
+two small model-checking runs of the link protocol, the first on the messages
+between the two ends and the second cycle by cycle on the replay pipeline.
+Neither is built yet. The column names what will cover a case, and "not built
+yet" marks a case that no test or model covers today.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 36 14 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Two NAK records for one PSN arrive in the same cycle, or a NAK meets
+       the timer expiry. The flit is replayed twice. The first replay's ACK
+       frees its data entry, a new flit reuses it, and the second replay's
+       ACK frees it again, so the new flit is lost or another flit's payload
+       goes out under a good CRC.
+     - Data loss or corruption, hang
+     - Generation count in every data entry, copied into the PSN entries
+       that point at it. ACK, NAK and timeout act on data only with a
+       matching generation. All events of one path in one cycle merge into
+       one update.
+     - protocol model (replay pipeline)
+   * - DR-2
+     - A one-path bundle loses a flit, or its only alternate path is down.
+       There is no other path to replay on and the bundle stops. When the
+       last usable path restarts, the only record of which entries still
+       need sending is cleared.
+     - Hang, data loss
+     - Replay on the original path when it is the only usable one. Replay
+       marks live in the data entries and survive a restart. Parked paths
+       wake when the last usable path fails. The bundle timeout runs only
+       while no path is usable or waking.
+     - protocol model (messages)
+   * - DR-3
+     - At low load each end drains a different path. Parking needs both
+       sides, so nothing parks and both paths stay drained and powered.
+     - Missed low-load target, stuck state
+     - One leader end per bundle chooses the path. The follower agrees or
+       stays up. An unagreed drain returns to ACTIVE after its limit.
+     - not built yet
+   * - DR-4
+     - A park and drained word goes through a soft decoder and arrives after
+       the partner has already cancelled. Both sides look parked and the
+       path powers down under traffic. Skew between paths does the same.
+     - Path stuck, wake on demand fails
+     - Change counter in the link-state word, words applied only when
+       newer, park only on words newer than the local drained state,
+       wrap-aware maximum for every cumulative field.
+     - protocol model (messages)
+   * - DR-5
+     - The last data flit on a path fails its CRC and only control flits
+       follow. No later PSN arrives, so the loss waits for the replay timer
+       and counts against the path's health.
+     - Latency tail, false health penalty
+     - A control flit's next PSN beyond the base also confirms the gap, with
+       the same hold-back while a block of the path is in soft decoding.
+     - protocol model (messages)
+   * - DR-6
+     - A delivered flit's ACK is lost, the head moves on and the path goes
+       down. The replay arrives 30 BSNs behind the head, and the plan called
+       it both a duplicate and beyond credit, giving an endless replay loop
+       or silent loss.
+     - Livelock or data loss
+     - Classification by d = (BSN - head) mod 1024 into window, beyond
+       credit and old duplicate. The sender stays under 512 BSNs ahead of
+       its oldest unacknowledged flit.
+     - protocol model (messages)
+   * - DR-7
+     - One end is reset alone in mid-traffic and restarts its BSNs at zero.
+       The partner reads its new flits as old duplicates and drops them, and
+       the credit counts no longer agree.
+     - Data loss, credit overrun or deadlock
+     - Bundle initialization exchange after reset, zeroing BSNs, credits and
+       reorder windows and discarding held flits. The restart exchange sets
+       the epoch explicitly.
+     - protocol model (messages)
+   * - DR-8
+     - A path is moved to another bundle while down. Numbering paths by index
+       renumbers the running paths, so ACK records land on the wrong path,
+       and a late soft result lands in the new bundle.
+     - Data corruption and loss
+     - Fixed bundle position per path, changed only while the path is down
+       with no block in soft decoding. The restart exchange checks bundle
+       and position.
+     - not built yet
+   * - DR-9
+     - Control flits on every idle block time make a lone data flit wait up
+       to 11 cycles, which puts the fast path at 53 cycles.
+     - Missed latency target
+     - Slot write streamed during the final pass, commit on CRC, cut-through
+       transmit. Pipeline of 37 cycles plus up to 11 behind a control flit.
+     - not built yet
+   * - DR-10
+     - The round trip plus the soft-decode hold needs 39 to 93 PSNs, against
+       a 32-entry window, so every escalation stalls its path.
+     - Replay sizing requirement missed
+     - 32 data entries with a 64-entry PSN window, whole-window maps, and a
+       replay timer above the round trip plus the longest hold.
+     - not built yet
+   * - DR-11
+     - Soft results were to enter a path's link receive, which never has an
+       8-cycle gap at line rate. The decoder holds its block for ever and the
+       path's NAKs stay held back.
+     - Hang of the soft path, false path down
+     - A second flit check on the soft decoders' output writes the flit store
+       directly and gives link receive a one-cycle event.
+     - not built yet
+   * - DR-12
+     - With one store group full every write starts in the other, so the
+       ninth writer waits nine cycles, not four. A one-frame buffer in link
+       receive overflows and a flit already acknowledged is lost.
+     - Data loss
+     - Wait bound of nine cycles, two frames of buffering, and a PSN marked
+       received only after the store has taken or discarded the flit.
+     - not built yet
+   * - DR-13
+     - In a burst the soft hold slot of an escalated block is overwritten
+       before the copy into the escalation queue finishes.
+     - Minor, corrupt soft decode caught by the CRC
+     - A copy that cannot finish in time is abandoned and counted as an
+       overflow, which is NAKed.
+     - not built yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 36 14 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - A soft-decoded flit carries an ACK record, credits and a link-state
+       word up to about 1,100 cycles old. They win the wrap-aware maximum
+       over newer values and move the sender's state backwards.
+     - Data loss, stuck park state
+     - Only the payload of a soft-decoded data flit is used, and its PSN
+       when its epoch is current. A soft-decoded control flit is discarded.
+     - protocol model (messages)
+   * - SR-2
+     - A path drains and parks while its replay buffer holds the only copy of
+       a flit that is being replayed on another path. The slice is
+       clock-gated and the replay reads a dead RAM.
+     - Data loss or hang
+     - A path is drained only when its PSN window is empty and none of its
+       data entries is in use.
+     - protocol model (messages)
+   * - SR-3
+     - One end is reset alone. Its link-state counter restarts at zero, so
+       the partner ignores its restart and initialization words as old.
+     - Hang of the restart and initialization
+     - Words with the restart flag for the carrying path, or with the
+       initialization flag, are applied whatever their counter, and their
+       counter becomes the newest.
+     - protocol model (messages)
+   * - SR-4
+     - A path goes idle between blocks. With one valid bit for all four
+       lanes, the receiver cannot tell lane skew across the idle gap.
+     - Corrupt blocks, lock loss
+     - Every powered path sends blocks back to back, with control flits as
+       fill, so the transmit valid drops only while the path is down or
+       parked.
+     - not built yet
+   * - SR-5
+     - One direction of a path is noisy. Only the receiving end sees it, and
+       that end does not send into the noisy direction, so the sending end
+       keeps loading it at full weight.
+     - Missed bad-path target
+     - Receive health bits in every header. The sender weights a path down
+       when its own figure or the partner's report says so.
+     - not built yet
+   * - SR-6
+     - A block waits to enter the escalation queue, and meanwhile a later PSN
+       arrives and the path NAKs the block. Its replay and a late soft result
+       then race, or a late result carries a future PSN after a restart.
+     - Duplicate replay, wrong window update
+     - The block is pending from its failed residual check until its result
+       or the end of its escalation, with NAKs held back. A path leaves DOWN
+       only with no pending block.
+     - protocol model (messages)

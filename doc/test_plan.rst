@@ -1,0 +1,311 @@
+Troilite-LL test plan
+=====================
+
+We verify the block against the interface specification, with one
+transaction-level reference model in Python (NumPy and galois) and
+self-checking SystemVerilog testbenches built from tasks and bus-functional
+models. The tests and the model are written from the specification, not from
+the RTL. Expected values come from the model or from an independent
+implementation (galois for the component code, zlib for the CRC), never from
+the design. Where the RTL and the specification disagree, the specification
+decides which one is fixed.
+
+Every testbench runs in the simulator with assertions on and in Verilator for
+line and branch coverage, on the fixed seeds in its ``seeds`` file. Random
+tests draw from ``$urandom`` on the seed. Every test applies backpressure
+where its unit has a ready signal, injects errors, and resets the unit in
+mid-traffic, with an access in the first cycle after reset.
+
+Status
+------
+
+Two benches are being written: the hard decoder bench and the tests of the
+common cells. Nothing else exists yet. Every other line of this plan is
+planned, and its status changes as the tests land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Item
+     - Status
+     - Notes
+   * - Hard decoder bench
+     - being written
+     - First unit with its own bench
+   * - Common cells' tests
+     - being written
+     - FIFO, arbiter, CRC-32 step, RAM and clock-gate wrappers
+   * - Reference model
+     - planned
+     - Float and fixed-point soft decoders, link model, noise on fixed seeds
+   * - Protocol models
+     - planned
+     - Messages and replay pipeline, run outside CI
+   * - Other unit benches and top-level tests
+     - planned
+     -
+   * - Formal proofs
+     - planned
+     - Replay buffer and flit store at 4 entries
+   * - Mutation table
+     - planned
+     - 30 one-line faults, half in control logic
+
+Reference model
+---------------
+
+The model has a float Chase-Pyndiah decoder, the bit-exact fixed-point
+decoder of the specification, a hard decoder, and a link model that predicts
+the flits each output delivers. It makes noisy blocks from fixed seeds. Its
+own checks come first: galois's BCH(63,57) codec must agree with its encoder
+and hard decoder on random words with up to one error per row, and zlib must
+agree with its CRC on random frames.
+
+The soft-decoding accuracy target is measured on the model. At the noise
+point where the float decoder's frame error rate is near 1e-2, the fixed-point
+decoder's rate over 10,000 blocks must be at most 1.5 times the float figure.
+The soft decoder bench then ties the RTL to the fixed-point model.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Tests
+     - Cover points
+   * - Receive adapter
+     - Directed: lock on each lane, skew 0 to 16 beats, skew 17, marker with
+       8 and 9 bit errors, three and two missed markers, gaps inside a block,
+       inside a marker and on the marker beat. Random: gap patterns and
+       skews on noisy markers.
+     - Skew at 0 and 16, gap on a marker beat, loss of lock mid-block,
+       relock after loss
+   * - Hard decoder
+     - Directed: zero-syndrome blocks pass unchanged, one error per row,
+       double errors, errors at shortened positions, a correction that
+       points at a shortened position. Random: noisy blocks against the
+       model's hard decoder, with escalation and corrected counts compared.
+     - Each syndrome case in each pass, escalation, corrected count
+       saturation, back-to-back blocks every 8 cycles, abort mid-block
+   * - Encoder
+     - Random frames against galois, marker insertion every 1,025 beats,
+       ``m_tx_ready`` throttling
+     - Ready low on a marker beat and on a block's last beat
+   * - Soft decoder
+     - Bit-exact against the fixed-point model on 2,000 blocks, early stop,
+       failure after eight half-iterations, ties in the least reliable
+       search and in the metrics, rows without surviving candidates
+     - Stop after each half-iteration 1 to 8, concurrent word missing,
+       saturation of R' and W
+   * - Escalation queue
+     - Full queue refusal, simultaneous requests for the last entry,
+       abandoned copy, oldest-first dispatch
+     - All four entries full, refusal and grant in one cycle
+   * - Link receive and flit check
+     - CRC and residue checks on random frames, bad ``KIND``, window updates,
+       NAK rule with and without pending blocks, soft results of current and
+       old epochs
+     - NAK held back by a pending block, control flit confirming a gap
+   * - Replay buffer
+     - ACK, NAK and timeout on one entry, merged records in one cycle,
+       generation mismatch, replay on another path, marks across a restart
+     - Every event pair in one cycle, last PSN entry kept for replay
+   * - Flit store
+     - Classification at d = 0, 255, 256, 511, 512 and 1023, duplicate in
+       window, nine writers with one group full, cut-through release
+     - Wait of nine cycles, both groups busy, window wrap
+   * - Switch and multipath scheduler
+     - Response priority with one request grant in eight, credit stall of
+       one VC, weight shares
+     - Request starvation limit reached, no usable path
+   * - Path manager
+     - Health figure against the model, hysteresis and hold times, park and
+       wake sequences, power timeouts
+     - Every state transition, drain cancel by each cause
+   * - Registers
+     - Every register's reset value and access, unmapped and unaligned
+       addresses, refused writes, write and increment in one cycle,
+       clear and set of one interrupt bit in one cycle
+     - PSLVERR on each cause, counter saturation
+
+Top-level tests
+---------------
+
+The top-level testbench connects a partner model to every path. It plays the
+far end of the link protocol, makes noisy soft bits on each lane, and sends
+and checks memory traffic. An APB bus-functional model programs the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus and check
+     - Target
+   * - ``top_smoke``
+     - One bundle of two paths, clean lines, fast path only. Every flit
+       delivered once and in order.
+     - Build order step one
+   * - ``top_latency``
+     - Lone flits with no contention, last beat in to first beat out
+     - At most 48 cycles
+   * - ``top_throughput``
+     - All eight paths at line rate, uniform random traffic, raw BER 1e-5,
+       100,000 cycles
+     - At least 98% of payload, no loss
+   * - ``top_bad_path``
+     - One path raised to raw BER 1e-3
+     - Under 10% of its bundle's flits within 20,000 cycles
+   * - ``top_low_load``
+     - 25% load, then a burst
+     - Two of four paths in standby within 20,000 cycles, wake without loss
+   * - ``top_down_in_soft``
+     - A path goes down while one of its blocks is in soft decoding
+     - Late result dropped as a duplicate
+   * - ``top_wrap``
+     - A retransmission straddles the wrap of the PSN and the BSN
+     - Delivered once, in order
+   * - ``top_standby_alternate``
+     - A loss while the only alternate path is in standby
+     - Replay on the original path and a wake
+   * - ``top_miscorrection``
+     - A pattern that the hard decoder miscorrects
+     - Caught by the CRC, NAKed and replayed
+   * - ``top_lost_ack``
+     - The flit that carries an ACK record is lost
+     - Nothing lost, no spurious replay
+   * - ``top_reset``
+     - Global reset in mid-traffic, an APB access and a beat in the first
+       cycle after reset, one end reset alone
+     - Bundle reinitialized, held flits counted
+   * - ``top_restart``
+     - Lock loss, power timeout and health-forced restarts in mid-traffic
+     - No loss, path returns DEGRADED
+   * - ``top_errors``
+     - Over-credit flit, unrouted destination, bundle timeout, bundle or
+       position mismatch
+     - Outcomes of the error table, counters and interrupts
+   * - ``top_backpressure``
+     - Random ``m_tx_ready`` on every path
+     - No loss, ``m_tx_data`` held while not ready
+   * - ``top_random_start``
+     - Design started from a random state, then reset
+     - Every control output known after reset
+
+Review cases
+------------
+
+Each case of the design review gets a test that reproduces its failing case.
+Counterexamples from the protocol models become tests as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 25 20
+
+   * - Case
+     - Test that reproduces it
+     - Also covered by
+     - Status
+   * - DR-1
+     - Replay buffer: two NAK records for one entry in one cycle, and a NAK
+       with the timer expiry
+     - protocol model (replay pipeline)
+     - planned
+   * - DR-2
+     - ``top_restart`` on a one-path bundle, and the last usable path going
+       down with marked entries
+     - protocol model (messages)
+     - planned
+   * - DR-3
+     - ``top_low_load`` with both ends at low load
+     -
+     - planned
+   * - DR-4
+     - ``top_low_load`` with a park word forced through the soft decoder
+     - protocol model (messages)
+     - planned
+   * - DR-5
+     - Link receive: last data flit with a bad CRC, then control flits
+     - protocol model (messages)
+     - planned
+   * - DR-6
+     - Flit store classification at d = 994, and ``top_wrap``
+     - protocol model (messages)
+     - planned
+   * - DR-7
+     - ``top_reset``, one end reset alone
+     - protocol model (messages)
+     - planned
+   * - DR-8
+     - Registers: bundle change refused while up, and ``top_errors`` with a
+       mismatched position
+     -
+     - planned
+   * - DR-9
+     - ``top_latency``
+     -
+     - planned
+   * - DR-10
+     - ``top_throughput``, escalations without path stalls
+     -
+     - planned
+   * - DR-11
+     - ``top_throughput`` with soft results under full line load
+     -
+     - planned
+   * - DR-12
+     - Flit store: nine writers with one group full
+     -
+     - planned
+   * - DR-13
+     - Hard decoder: escalation copy overrun by a burst
+     -
+     - planned
+   * - SR-1
+     - Link receive: soft-decoded flit with an old ACK record, credits and
+       link-state word
+     - protocol model (messages)
+     - planned
+   * - SR-2
+     - ``top_low_load`` with a drain while the path's data is replayed
+       elsewhere
+     - protocol model (messages)
+     - planned
+   * - SR-3
+     - ``top_reset``, one end reset alone with its counter behind
+     - protocol model (messages)
+     - planned
+   * - SR-4
+     - Receive adapter: skewed lanes with gaps, and ``top_smoke`` checking
+       that transmit valid never drops between blocks
+     -
+     - planned
+   * - SR-5
+     - ``top_bad_path`` with noise in one direction only
+     -
+     - planned
+   * - SR-6
+     - Link receive: later PSN while a block waits for a queue entry
+     - protocol model (messages)
+     - planned
+
+Sign-off checks
+---------------
+
+Coverage must reach 90% of the RTL's lines and branches, with every
+exclusion given a reason, and hit every cover point above. The formal proofs
+show no loss, no duplication and progress within a stated bound for the
+replay buffer and the flit store at 4 entries, and every property is also a
+concurrent assertion run in simulation. Thirty one-line mutants, drawn once
+across the units, must each be caught by a named test, with at most two
+waived for a stated reason.
+
+Known issues
+------------
+
+None yet, since no test has run. A test that fails will be listed here with
+its reason and stays in the suite.
