@@ -1,0 +1,12 @@
+# Tool bindings of the flow, included by the top Makefile
+
+# Bench runs in the team simulator
+SIM_RUN := $(CURDIR)/tools/sim_run
+
+# Structural elaboration check in synthesis
+ELAB_CHECK := $(CURDIR)/tools/elab_check
+
+export SIM_RUN
+
+# Commands the flow needs on PATH
+FLOW_TOOLS := poppy gatesyn
