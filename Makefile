@@ -1,0 +1,152 @@
+# Troilite-LL build, lint and verification targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+.SECONDARY:
+MAKEFLAGS += --output-sync=target
+
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+# Wall-clock limits in seconds
+BENCH_TIMEOUT ?= 900
+CHECK_TIMEOUT ?= 600
+MUTANT_TIMEOUT ?= 600
+
+# Shipped builds: the file lists each reads and the tops it is linted and
+# elaborated with. Every common cell is a top of its own.
+BUILDS := common path headers
+LISTS_common := rtl/common.f
+TOPS_common = $(basename $(notdir $(wildcard rtl/common/tro_*.v)))
+LISTS_path := rtl/common.f rtl/path.f
+TOPS_path := tro_rx_adapter tro_pc_encoder tro_hard_decoder
+# Units with fixed ports that are not built yet
+LISTS_headers := rtl/headers.f
+TOPS_headers := $(basename $(notdir $(filter rtl/%.v,$(file <rtl/headers.f))))
+
+# Units whose mutants run in CI, added when the unit's own tests pass
+MUTANT_UNITS :=
+
+# Simulators a bench runs in: the team simulator and Verilator
+SIMULATORS := sim verilator
+
+LINT_WAIVERS := scripts/lint_waivers.vlt
+MACRO_MODELS := dv/macros
+KNOWN_FAILURES := dv/known_failures
+
+include tools/flow.mk
+
+export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
+
+.PHONY: help check-tools lint test elab model mutants synth pnr clean FORCE
+
+help:
+	@echo "make lint      Verilator and slang on every shipped build"
+	@echo "make test      every bench on its seeds in both simulators, and the model's tests"
+	@echo "make elab      synthesis reads every shipped build and checks its structure"
+	@echo "make mutants   the mutant table against the catching benches"
+	@echo "make model     Murphi models (outside CI)"
+	@echo "make synth     full-size synthesis and timing"
+	@echo "make pnr       layout at reduced sizes"
+
+OPEN_TOOLS := verilator slang $(PYTHON) g++ shuf timeout
+
+check-tools:
+	@missing=""; \
+	for tool in $(OPEN_TOOLS) $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "missing tools:$$missing" >&2; exit 1; fi; \
+	echo "tools: $(OPEN_TOOLS) $(FLOW_TOOLS) found"
+
+# Build and top pairs, as build/top
+PAIRS := $(foreach build,$(BUILDS),$(foreach top,$(TOPS_$(build)),$(build)/$(top)))
+MISSING_TOPS := $(strip $(foreach build,$(BUILDS),$(if $(TOPS_$(build)),,$(build))))
+
+pair_lists = $(LISTS_$(patsubst %/,%,$(dir $(1))))
+pair_top = $(notdir $(1))
+
+# Lint
+LINT_RESULTS := $(foreach pair,$(PAIRS),$(BUILD)/lint/$(pair).verilator $(BUILD)/lint/$(pair).slang)
+
+lint: $(LINT_RESULTS)
+	@$(PYTHON) scripts/summarize --label lint $(if $(MISSING_TOPS),--missing "no tops found for $(MISSING_TOPS)") $(LINT_RESULTS)
+
+$(BUILD)/lint/%.verilator: FORCE
+	@scripts/check --key lint:$*:verilator --out $@ -- \
+	  verilator --lint-only -Wall -Irtl -y $(MACRO_MODELS) $(LINT_WAIVERS) $(addprefix -f ,$(call pair_lists,$*)) --top-module $(call pair_top,$*)
+
+$(BUILD)/lint/%.slang: FORCE
+	@scripts/check --key lint:$*:slang --out $@ -- \
+	  slang -Irtl -y $(MACRO_MODELS) --error-limit 0 -Wextra -Werror $(addprefix -f ,$(call pair_lists,$*)) --top $(call pair_top,$*)
+
+# Elaboration in synthesis. The clock-gate wrapper is a black box there,
+# because synthesis maps it to the library's gating cell, so it is read only
+# inside the units that use it.
+ELAB_SKIP := tro_clock_gate
+ELAB_PAIRS := $(foreach pair,$(PAIRS),$(if $(filter $(ELAB_SKIP),$(notdir $(pair))),,$(pair)))
+ELAB_RESULTS := $(foreach pair,$(ELAB_PAIRS),$(BUILD)/elab/$(pair))
+
+elab: $(ELAB_RESULTS)
+	@$(PYTHON) scripts/summarize --label elab $(if $(MISSING_TOPS),--missing "no tops found for $(MISSING_TOPS)") $(ELAB_RESULTS)
+
+$(BUILD)/elab/%: FORCE
+	@scripts/check --key elab:$* --out $@ -- \
+	  $(ELAB_CHECK) $(call pair_top,$*) $@.work $(call pair_lists,$*) --models $(wildcard $(MACRO_MODELS)/*.v)
+
+# Testbenches: a prepare step and a Verilator build per bench, then one run
+# per seed and simulator
+BENCH_DIRS := $(notdir $(patsubst %/,%,$(wildcard dv/tb/*/)))
+BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb/*/bench.f))))
+bench_seeds = $(shell cat dv/tb/$(1)/seeds 2>/dev/null)
+TEST_PROBLEMS := $(if $(BENCHES),,--missing "no testbench in dv/tb") \
+  $(foreach bench,$(filter-out $(BENCHES),$(BENCH_DIRS)),--missing "dv/tb/$(bench) has no bench.f") \
+  $(foreach bench,$(BENCHES),$(if $(call bench_seeds,$(bench)),,--missing "dv/tb/$(bench) has no seeds"))
+RUN_RESULTS := $(foreach bench,$(BENCHES),$(foreach seed,$(call bench_seeds,$(bench)),$(foreach simulator,$(SIMULATORS),$(BUILD)/test/$(bench)/$(simulator)/$(seed))))
+MODEL_TEST_RESULT := $(BUILD)/test/model_tests
+
+test: $(RUN_RESULTS) $(MODEL_TEST_RESULT)
+	@$(PYTHON) scripts/summarize --known $(KNOWN_FAILURES) $(TEST_PROBLEMS) $(RUN_RESULTS) $(MODEL_TEST_RESULT)
+
+$(BUILD)/test/%/prepare: FORCE
+	@scripts/check --key prepare:$* --out $@ -- scripts/run_bench prepare $* $(BUILD)/test/$*
+
+$(BUILD)/test/%/verilator/build: $(BUILD)/test/%/prepare
+	@scripts/check --key build:$*:verilator --out $@ -- scripts/run_bench build $* $(BUILD)/test/$*
+
+# A run waits for its bench's prepare step, and in Verilator for its build
+run_bench = $(word 1,$(subst /, ,$(1)))
+run_simulator = $(word 2,$(subst /, ,$(1)))
+run_seed = $(word 3,$(subst /, ,$(1)))
+run_needs = $(BUILD)/test/$(call run_bench,$(1))/$(if $(filter verilator,$(call run_simulator,$(1))),verilator/build,prepare)
+
+.SECONDEXPANSION:
+$(BUILD)/test/%: $$(call run_needs,$$*) FORCE
+	@scripts/check --key $(call run_bench,$*):$(call run_seed,$*):$(call run_simulator,$*) --out $@ --timeout $(BENCH_TIMEOUT) -- \
+	  scripts/run_bench run $(call run_bench,$*) $(call run_simulator,$*) $(call run_seed,$*) $(BUILD)/test/$(call run_bench,$*)
+
+$(MODEL_TEST_RESULT): FORCE
+	@scripts/run_model_tests $@
+
+# Mutants
+mutants:
+	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)"
+
+# Murphi models, outside CI
+MODELS := $(wildcard model/*.m)
+
+model:
+	@scripts/run_models $(BUILD)/model $(MODELS)
+
+# Layout flow, not set up yet
+synth pnr:
+	@echo "make $@: not set up yet" >&2
+	@false
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

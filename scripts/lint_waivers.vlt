@@ -1,0 +1,43 @@
+// Lint waivers, each with its reason
+`verilator_config
+
+// Simulation models of the platform's SRAM macros stand in for black boxes
+// and are not shipped, so only the RTL around them is judged
+lint_off -file "*dv/macros/*"
+
+// The clock-gate wrapper holds its enable in a latch while the clock is low,
+// which is the cell that synthesis maps it to
+lint_off -rule LATCH -file "*rtl/common/tro_clock_gate.v"
+
+// The linter renames identifiers that clash with C++ words in its own model,
+// so such a port name (abort) changes nothing in the design
+lint_off -rule SYMRSVDWORD
+
+// Units that are not built yet have their ports fixed and their outputs held
+// inactive, so their inputs are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_link_rx.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_link_rx.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_link_tx.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_link_tx.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_replay_buffer.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_replay_buffer.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_esc_queue.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_esc_queue.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_decoder.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_decoder.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_rx.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_rx.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_flit_store.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_flit_store.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_switch_sched.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_switch_sched.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_multipath_sched.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_multipath_sched.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_path_manager.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_csr.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_csr.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_path.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/top/tro_path.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_top.v"
+lint_off -rule UNUSEDPARAM -file "*rtl/top/tro_top.v"
