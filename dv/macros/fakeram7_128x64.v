@@ -1,0 +1,26 @@
+// Behavioural model of the ASAP7 fakeram7_128x64 single-port macro
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+  reg [63:0] array_reg[0:127];
+
+  // The macro's read port is not specified during a write, so the model
+  // drives unknowns there to keep users from relying on it.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        array_reg[addr_in] <= wd_in;
+        rd_out <= {64{1'bx}};
+      end else begin
+        rd_out <= array_reg[addr_in];
+      end
+    end
+  end
+
+endmodule

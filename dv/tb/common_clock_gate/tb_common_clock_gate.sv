@@ -1,0 +1,73 @@
+// Testbench of tro_clock_gate with enables that change in both clock phases
+module tb_common_clock_gate;
+
+  localparam int WatchdogCycles = 8000;
+  localparam int Cycles = 5000;
+
+  logic clk = 1'b0;
+  logic enable = 1'b0;
+  logic test_enable = 1'b0;
+  logic gclk;
+  int   cycles = 0;
+  int   passed = 0;
+  int   failed = 0;
+  int   gated_edges = 0;
+  int   expected_edges = 0;
+
+  tro_clock_gate u_dut (
+      .clk        (clk),
+      .enable     (enable),
+      .test_enable(test_enable),
+      .gclk       (gclk)
+  );
+
+  task automatic check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("common_clock_gate: %s failed at %0t", what, $time);
+    end
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WatchdogCycles) begin
+      $display("common_clock_gate: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "common_clock_gate: watchdog expired");
+    end
+  end
+
+  always @(posedge gclk) gated_edges++;
+
+  // One clock cycle: rising edge at 0, falling edge at 5, enables move at
+  // offsets that stay clear of both edges
+  initial begin
+    logic gate_open;
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      // Low phase: the gate may follow the enable
+      #1 enable = 1'(($urandom_range(0, 2)) != 0);
+      test_enable = ($urandom_range(0, 9) == 0);
+      #1 check(!gclk, "gclk low while clk is low");
+      if ($urandom_range(0, 3) == 0) #1 enable = !enable;
+      gate_open = enable || test_enable;
+      #1 clk = 1'b1;
+
+      // High phase: the gate must hold what it saw at the rising edge
+      if (gate_open) expected_edges++;
+      #1 check(gclk == gate_open, "gclk in the high phase");
+      enable = !enable;
+      test_enable = ($urandom_range(0, 3) == 0);
+      #2 check(gclk == gate_open, "gclk held after enable moved");
+      #2 clk = 1'b0;
+      #0 check(!gclk, "gclk falls with clk");
+    end
+    #2 check(gated_edges == expected_edges, "gated edge count");
+
+    $display("common_clock_gate: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "common_clock_gate: failures");
+    $finish;
+  end
+
+endmodule

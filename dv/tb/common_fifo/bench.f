@@ -1,0 +1,4 @@
+-f rtl/common.f
+dv/checkers/tro_fifo_chk.sv
+dv/tb/common_fifo/common_fifo_agent.sv
+dv/tb/common_fifo/tb_common_fifo.sv

@@ -1,0 +1,101 @@
+// Random accesses and a shadow array around one tro_ram_sp
+module common_ram_sp_agent #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 64,
+    parameter ADDR_W = 6
+) (
+    input logic clk,
+    input int   accesses
+);
+
+  logic              en;
+  logic              we;
+  logic [ADDR_W-1:0] addr;
+  logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] rdata;
+
+  int                passed = 0;
+  int                failed = 0;
+  int                checked_reads = 0;
+  logic              done = 1'b0;
+
+  logic [ WIDTH-1:0] shadow            [DEPTH];
+  logic              written           [DEPTH];
+  logic              read_check = 1'b0;
+  logic [ WIDTH-1:0] read_expect;
+
+  tro_ram_sp #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_dut (
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+  task automatic check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("common_ram sp W%0d D%0d: %s failed at %0t", WIDTH, DEPTH, what, $time);
+    end
+  endtask
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int index = 0; index < WIDTH; index += 8) word[index+:8] = 8'($urandom);
+    return word;
+  endfunction
+
+  // A small pool of addresses gives reads right after writes
+  function automatic logic [ADDR_W-1:0] random_address();
+    int pick;
+    pick = ($urandom_range(0, 3) == 0) ?
+        $urandom_range(0, DEPTH - 1) : ((DEPTH - 1) & ($urandom_range(0, 7) * 37));
+    if ($urandom_range(0, 15) == 0) pick = ($urandom_range(0, 1) == 0) ? 0 : DEPTH - 1;
+    return ADDR_W'(pick);
+  endfunction
+
+  initial begin
+    for (int index = 0; index < DEPTH; index++) written[index] = 1'b0;
+    en = 1'b0;
+    we = 1'b0;
+    addr = '0;
+    wdata = '0;
+
+    // Accesses start in the very first cycle
+    for (int access = 0; access < accesses; access ++) begin
+      en = ($urandom_range(0, 99) < 80);
+      we = ($urandom_range(0, 99) < 45);
+      addr = random_address();
+      wdata = random_word();
+      @(negedge clk);
+    end
+    en = 1'b0;
+    @(negedge clk);
+    done = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (read_check) begin
+      check(rdata == read_expect, "read data");
+      checked_reads++;
+    end
+    read_check <= 1'b0;
+    if (en) begin
+      if (we) begin
+        shadow[addr]  <= wdata;
+        written[addr] <= 1'b1;
+      end else if (written[addr]) begin
+        read_check  <= 1'b1;
+        read_expect <= shadow[addr];
+      end
+    end
+  end
+
+endmodule
