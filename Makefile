@@ -28,7 +28,7 @@ LISTS_headers := rtl/headers.f
 TOPS_headers := $(basename $(notdir $(filter rtl/%.v,$(file <rtl/headers.f))))
 
 # Units whose mutants run in CI, added when the unit's own tests pass
-MUTANT_UNITS :=
+MUTANT_UNITS := tro_common
 
 # Simulators a bench runs in: the team simulator and Verilator
 SIMULATORS := sim verilator
