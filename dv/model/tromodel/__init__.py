@@ -1,0 +1,1 @@
+"""Troilite-LL transaction-level reference model."""
