@@ -359,9 +359,10 @@ frame bits 456b to 456b+455, except frame beat 7, which holds only frame bits
 3192 to 3199 in its lowest bits. This is an aid for reading the RTL and is
 not seen at the ports.
 
-The shortened bits are certain. Both decoders replace the received values
-and reliabilities of the 49 shortened positions with zero before it decodes,
-whatever arrived on the line.
+The shortened bits are certain. Both decoders replace the received bits of
+the 49 shortened positions with zero before they decode, whatever arrived on
+the line, and the soft decoder gives them the largest channel value (see
+`Fixed-point values`_).
 
 Hard decoding
 -------------

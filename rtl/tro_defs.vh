@@ -161,6 +161,9 @@
 `define TRO_SISO_UNITS           4
 `define TRO_HALF_ITERATIONS      8
 `define TRO_SOFT_CYCLES          256
+// alpha and beta in eighths, half-iteration h in bits 4(h-1) upward
+`define TRO_SOFT_ALPHA_EIGHTHS   32'h8887_6422
+`define TRO_SOFT_BETA_EIGHTHS    32'h8888_6532
 
 // Escalation tag
 `define TRO_ARRIVAL_W            4
