@@ -1,0 +1,163 @@
+`include "tro_defs.vh"
+
+// Marker search and lock of one receive lane. The lane word is compared with
+// the lane's marker pattern over two stages (partial population counts, then
+// their sum), and the lock state machine runs on the second stage. A match
+// opens a candidate phase of the shared word counter, and a second match at
+// the same phase one marker period later locks the lane.
+module tro_rx_lane_lock #(
+    parameter [`TRO_LANE_W-1:0] PATTERN = `TRO_AM_LANE0
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire restart,
+    input wire search,
+
+    // Lane word in the input register
+    input wire [`TRO_LANE_W-1:0] s1_word,
+
+    // Second stage, word position in the marker period
+    input wire                     s2_valid,
+    input wire [`TRO_AM_COUNT_W:0] word_count,
+
+    output wire locked,
+    output wire marker_event,
+    output wire lock_drop
+);
+
+  localparam GROUPS = 4;
+  localparam GROUP_W = `TRO_LANE_W / GROUPS;
+  localparam GROUP_COUNT_W = 6;
+  localparam SUM_W = 8;
+  localparam PHASE_W = `TRO_AM_COUNT_W + 1;
+  localparam MISS_W = 2;
+  localparam LAST_MISS = `TRO_AM_LOSS_MISSES - 1;
+
+  // Two candidates are kept, so a stray match in the data while searching
+  // does not push out the real marker. A third match inside one period is
+  // dropped.
+  localparam CANDIDATES = 2;
+
+  // Population count of 32 bits as an adder tree
+  function [GROUP_COUNT_W-1:0] popcount32;
+    input [GROUP_W-1:0] bits;
+    reg [2*16-1:0] level2;
+    reg [3*8-1:0] level3;
+    reg [4*4-1:0] level4;
+    reg [5*2-1:0] level5;
+    integer index;
+    begin
+      for (index = 0; index < 16; index = index + 1) begin
+        level2[2*index+:2] = {1'b0, bits[2*index]} + {1'b0, bits[2*index+1]};
+      end
+      for (index = 0; index < 8; index = index + 1) begin
+        level3[3*index+:3] = {1'b0, level2[4*index+:2]} + {1'b0, level2[4*index+2+:2]};
+      end
+      for (index = 0; index < 4; index = index + 1) begin
+        level4[4*index+:4] = {1'b0, level3[6*index+:3]} + {1'b0, level3[6*index+3+:3]};
+      end
+      for (index = 0; index < 2; index = index + 1) begin
+        level5[5*index+:5] = {1'b0, level4[8*index+:4]} + {1'b0, level4[8*index+4+:4]};
+      end
+      popcount32 = {1'b0, level5[4:0]} + {1'b0, level5[9:5]};
+    end
+  endfunction
+
+  // Stage 1: partial counts of differing bits
+  wire [`TRO_LANE_W-1:0] difference = s1_word ^ PATTERN;
+  reg [GROUPS*GROUP_COUNT_W-1:0] partial_reg;
+  integer group;
+  always @(posedge clk) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      partial_reg[group*GROUP_COUNT_W+:GROUP_COUNT_W] <=
+          popcount32(difference[group*GROUP_W+:GROUP_W]);
+    end
+  end
+
+  // Stage 2: total and match
+  wire [SUM_W-1:0] pair_low = {2'b00, partial_reg[0+:GROUP_COUNT_W]} +
+      {2'b00, partial_reg[GROUP_COUNT_W+:GROUP_COUNT_W]};
+  wire [SUM_W-1:0] pair_high = {2'b00, partial_reg[2*GROUP_COUNT_W+:GROUP_COUNT_W]} +
+      {2'b00, partial_reg[3*GROUP_COUNT_W+:GROUP_COUNT_W]};
+  wire [SUM_W-1:0] distance = pair_low + pair_high;
+  wire match = distance <= `TRO_AM_MATCH_MAX;
+
+  // Lock state
+  reg locked_reg;
+  reg [PHASE_W-1:0] phase_reg;
+  reg [MISS_W-1:0] miss_reg;
+  reg [CANDIDATES-1:0] candidate_valid_reg;
+  reg [CANDIDATES*PHASE_W-1:0] candidate_phase_reg;
+
+  wire at_phase = word_count == phase_reg;
+  wire expected = s2_valid && locked_reg && at_phase;
+  wire miss_limit = miss_reg == LAST_MISS[MISS_W-1:0];
+
+  reg [CANDIDATES-1:0] candidate_hit;
+  reg [CANDIDATES-1:0] candidate_kept;
+  reg [CANDIDATES-1:0] candidate_store;
+  reg slot_taken;
+  integer slot;
+  always @(*) begin
+    for (slot = 0; slot < CANDIDATES; slot = slot + 1) begin
+      candidate_hit[slot] = candidate_valid_reg[slot] &&
+          (word_count == candidate_phase_reg[slot*PHASE_W+:PHASE_W]);
+    end
+    candidate_kept = candidate_valid_reg & ~candidate_hit;
+
+    // First free slot takes a new match
+    candidate_store = {CANDIDATES{1'b0}};
+    slot_taken = 1'b0;
+    for (slot = 0; slot < CANDIDATES; slot = slot + 1) begin
+      if (!candidate_kept[slot] && !slot_taken) begin
+        candidate_store[slot] = 1'b1;
+        slot_taken = 1'b1;
+      end
+    end
+  end
+
+  wire acquire = s2_valid && !locked_reg && match && |candidate_hit;
+  wire record = s2_valid && !locked_reg && match && !(|candidate_hit);
+
+  assign lock_drop = expected && !match && miss_limit;
+  assign marker_event = acquire || (expected && !lock_drop);
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || search) begin
+      locked_reg          <= 1'b0;
+      miss_reg            <= {MISS_W{1'b0}};
+      candidate_valid_reg <= {CANDIDATES{1'b0}};
+    end else if (s2_valid) begin
+      if (locked_reg) begin
+        if (lock_drop) begin
+          locked_reg <= 1'b0;
+          miss_reg   <= {MISS_W{1'b0}};
+        end else if (expected) begin
+          miss_reg <= match ? {MISS_W{1'b0}} : miss_reg + 1'b1;
+        end
+      end else if (acquire) begin
+        locked_reg          <= 1'b1;
+        candidate_valid_reg <= {CANDIDATES{1'b0}};
+      end else if (record) begin
+        candidate_valid_reg <= candidate_kept | candidate_store;
+      end else begin
+        candidate_valid_reg <= candidate_kept;
+      end
+    end
+  end
+
+  // Phases need no reset, their valid bits guard them
+  always @(posedge clk) begin
+    if (acquire) begin
+      phase_reg <= word_count;
+    end
+    for (slot = 0; slot < CANDIDATES; slot = slot + 1) begin
+      if (record && candidate_store[slot]) begin
+        candidate_phase_reg[slot*PHASE_W+:PHASE_W] <= word_count;
+      end
+    end
+  end
+
+  assign locked = locked_reg;
+
+endmodule
