@@ -1,0 +1,302 @@
+`include "tro_defs.vh"
+
+// Assertions of the hard decoder's ports
+module tro_hard_decoder_chk #(
+    parameter int LATENCY = 18,
+    parameter int PENDING = 6
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         restart,
+    input logic                         epoch,
+    input logic                         s_blk_valid,
+    input logic [  `TRO_BEAT_IDX_W-1:0] s_blk_beat,
+    input logic [      `TRO_BEAT_W-1:0] s_blk_data,
+    input logic                         s_blk_abort,
+    input logic                         m_frame_valid,
+    input logic [  `TRO_BEAT_IDX_W-1:0] m_frame_beat,
+    input logic [`TRO_FRAME_BEAT_W-1:0] m_frame_data,
+    input logic                         m_verdict_valid,
+    input logic                         m_verdict_ok,
+    input logic                         m_verdict_escalate,
+    input logic [                  7:0] m_verdict_corrected,
+    input logic [   `TRO_ARRIVAL_W-1:0] m_verdict_arrival,
+    input logic                         m_esc_req,
+    input logic [   `TRO_ESC_TAG_W-1:0] m_esc_tag,
+    input logic                         m_esc_grant,
+    input logic                         m_esc_refuse,
+    input logic                         m_esc_valid,
+    input logic                         m_esc_ready,
+    input logic [  `TRO_BEAT_IDX_W-1:0] m_esc_beat,
+    input logic [      `TRO_HOLD_W-1:0] m_esc_data,
+    input logic                         m_esc_abort,
+    input logic                         esc_drop_valid,
+    input logic [   `TRO_ARRIVAL_W-1:0] esc_drop_arrival,
+    input logic [$clog2(PENDING+1)-1:0] pending_count
+);
+
+  localparam int N = `TRO_CODE_N;
+  localparam int K = `TRO_CODE_K;
+  localparam int ROWS = `TRO_ROWS_PER_BEAT;
+  localparam int BEATS = `TRO_BLOCK_BEATS;
+  localparam int CHECK_W = `TRO_SYND_W;
+  localparam int FRAME_W = `TRO_FRAME_BEAT_W;
+  localparam int LAST_W = `TRO_FRAME_LAST_BEAT_W;
+  localparam logic [$clog2(PENDING+1)-1:0] PENDING_MAX = ($clog2(PENDING + 1))'(PENDING);
+  localparam logic [`TRO_BEAT_IDX_W-1:0] LAST_BEAT = `TRO_BEAT_IDX_W'(BEATS - 1);
+
+  logic run;
+  logic accept;
+  logic accept_last;
+
+  assign run = rst_n && !restart;
+  assign accept = run && s_blk_valid && !s_blk_abort;
+  assign accept_last = accept && (s_blk_beat == LAST_BEAT);
+
+  // Check value of a one at position p of a row or column
+  function automatic logic [CHECK_W-1:0] position_check(int position);
+    logic [`TRO_CODE_PARITY:0] remainder;
+    remainder = 1;
+    for (int step = 0; step < N - 2 - position; step++) begin
+      remainder = remainder << 1;
+      if (remainder[`TRO_CODE_PARITY]) remainder = remainder ^ `TRO_HAMMING_POLY;
+    end
+    if (position == N - 1) remainder = 0;
+    return {1'b1, remainder[`TRO_CODE_PARITY-1:0]};
+  endfunction
+
+  // Arriving blocks: checks after shortened forcing, and the frame bits
+  logic [      N*CHECK_W-1:0] column_checks;
+  logic                       rows_clean;
+  logic [  BEATS*FRAME_W-1:0] frame_bits;
+  logic [  BEATS*FRAME_W-1:0] sent_frames   [$];
+  logic                       sent_clean    [$];
+  logic [`TRO_BEAT_IDX_W-1:0] expected_beat;
+
+  always @(posedge clk) begin
+    logic [`TRO_BEAT_W-1:0] forced;
+    logic [CHECK_W-1:0] row_check;
+    logic [N*CHECK_W-1:0] next_columns;
+    logic next_clean;
+    logic [BEATS*FRAME_W-1:0] next_frame;
+
+    if (!run) begin
+      expected_beat <= '0;
+      sent_frames.delete();
+      sent_clean.delete();
+    end else begin
+      if (s_blk_abort) expected_beat <= '0;
+      if (accept) begin
+        forced = s_blk_data;
+        if (s_blk_beat == LAST_BEAT) begin
+          for (int column = `TRO_LAST_ROW_FRAME_COLS; column < K; column++) forced[column] = 1'b0;
+        end
+        next_columns = (s_blk_beat == 0) ? '0 : column_checks;
+        next_clean   = (s_blk_beat == 0) ? 1'b1 : rows_clean;
+        next_frame   = (s_blk_beat == 0) ? '0 : frame_bits;
+        for (int row = 0; row < ROWS; row++) begin
+          row_check = '0;
+          for (int column = 0; column < N; column++) begin
+            if (forced[row*N+column]) begin
+              row_check = row_check ^ position_check(column);
+              next_columns[column*CHECK_W+:CHECK_W] ^= position_check(s_blk_beat * ROWS + row);
+            end
+          end
+          if (row_check != 0) next_clean = 1'b0;
+          if (s_blk_beat != LAST_BEAT) begin
+            next_frame[s_blk_beat*FRAME_W+row*K+:K] = forced[row*N+:K];
+          end
+        end
+        if (s_blk_beat == LAST_BEAT) begin
+          next_frame[LAST_BEAT*FRAME_W+:LAST_W] = forced[LAST_W-1:0];
+          sent_frames.push_back(next_frame);
+          sent_clean.push_back(next_clean && (next_columns == '0));
+        end
+        column_checks <= next_columns;
+        rows_clean <= next_clean;
+        frame_bits <= next_frame;
+        expected_beat <= s_blk_beat + 1'b1;
+      end
+      if (m_verdict_valid && sent_frames.size() > 0) begin
+        void'(sent_frames.pop_front());
+        void'(sent_clean.pop_front());
+      end
+    end
+  end
+
+  // Beats of a block arrive in order
+  a_beat_order :
+  assert property (@(posedge clk) accept |-> s_blk_beat == expected_beat);
+
+  // Nothing leaves during reset or restart
+  a_quiet_in_restart :
+  assert property (@(posedge clk) !run |->
+      !m_frame_valid && !m_verdict_valid && !m_esc_req && !m_esc_valid && !esc_drop_valid);
+
+  // Fixed latency from beat 7 to the verdict, with the block's tag
+  localparam int TAG_PAD_W = `TRO_ESC_TAG_W - 1 - `TRO_ARRIVAL_W;
+
+  logic [LATENCY:1] verdict_due;
+  logic [`TRO_ESC_TAG_W-1:0] tag_due[LATENCY:1];
+  logic [`TRO_ARRIVAL_W-1:0] arrival_count;
+  logic block_epoch;
+  logic [`TRO_ESC_TAG_W-1:0] arriving_tag;
+
+  assign arriving_tag = {block_epoch, TAG_PAD_W'(0), arrival_count};
+
+  always @(posedge clk) begin
+    if (!run) begin
+      verdict_due   <= '0;
+      arrival_count <= '0;
+    end else begin
+      verdict_due <= {verdict_due[LATENCY-1:1], accept_last};
+      if (accept && s_blk_beat == 0) block_epoch <= epoch;
+      if (accept_last) arrival_count <= arrival_count + 1'b1;
+    end
+    tag_due[1] <= arriving_tag;
+    for (int stage = 2; stage <= LATENCY; stage++) tag_due[stage] <= tag_due[stage-1];
+  end
+
+  a_fixed_latency :
+  assert property (@(posedge clk) run |-> m_verdict_valid == verdict_due[LATENCY]);
+
+  // Arrival counts completed blocks from 0 after reset or restart
+  a_verdict_arrival :
+  assert property (@(posedge clk)
+      run && m_verdict_valid |-> m_verdict_arrival == tag_due[LATENCY][`TRO_ARRIVAL_W-1:0]);
+
+  // Eight frame beats on consecutive cycles, the last with the verdict
+  a_verdict_with_last_beat :
+  assert property (@(posedge clk)
+      run |-> m_verdict_valid == (m_frame_valid && m_frame_beat == LAST_BEAT));
+
+  a_frame_beats_consecutive :
+  assert property (@(posedge clk)
+      run && m_frame_valid && m_frame_beat != LAST_BEAT |=>
+      !run || (m_frame_valid && m_frame_beat == $past(
+      m_frame_beat
+  ) + 1'b1));
+
+  a_frame_starts_at_zero :
+  assert property (@(posedge clk) run && m_frame_valid && m_frame_beat != 0 |-> $past(
+      m_frame_valid
+  ));
+
+  // Exactly one of ok and escalate with a verdict
+  a_one_outcome :
+  assert property (@(posedge clk) run && m_verdict_valid |-> m_verdict_ok != m_verdict_escalate);
+
+  a_no_outcome_alone :
+  assert property (@(posedge clk) !m_verdict_valid |-> !m_verdict_ok && !m_verdict_escalate);
+
+  // A block with all-zero checks on arrival leaves unchanged
+  a_clean_frame_unchanged :
+  assert property (@(posedge clk)
+      run && m_frame_valid && sent_clean.size() > 0 && sent_clean[0] |->
+      m_frame_data == sent_frames[0][m_frame_beat*FRAME_W+:FRAME_W]);
+
+  a_clean_verdict :
+  assert property (@(posedge clk)
+      run && m_verdict_valid && sent_clean.size() > 0 && sent_clean[0] |-> m_verdict_ok && m_verdict_corrected == 0);
+
+  // Escalation: waiting list in arrival order, one copy at a time
+  logic [`TRO_ESC_TAG_W-1:0] escalated[$];
+  logic copy_active;
+  logic [`TRO_BEAT_IDX_W-1:0] copy_beat;
+  logic granted;
+  logic copy_last;
+
+  assign granted   = m_esc_req && m_esc_grant;
+  assign copy_last = m_esc_valid && m_esc_ready && (m_esc_beat == LAST_BEAT);
+
+  always @(posedge clk) begin
+    if (!run) begin
+      escalated.delete();
+      copy_active <= 1'b0;
+      copy_beat   <= '0;
+    end else begin
+      if (granted) begin
+        copy_active <= 1'b1;
+        copy_beat   <= '0;
+      end
+      if (m_esc_valid && m_esc_ready) copy_beat <= copy_beat + 1'b1;
+      if (copy_last || m_esc_abort) copy_active <= 1'b0;
+      if ((copy_last || esc_drop_valid) && escalated.size() > 0) void'(escalated.pop_front());
+      if (m_verdict_escalate) begin
+        escalated.push_back(tag_due[LATENCY]);
+      end
+    end
+  end
+
+  a_request_has_block :
+  assert property (@(posedge clk)
+      m_esc_req |-> escalated.size() > 0 && m_esc_tag == escalated[0] && !copy_active);
+
+  a_request_held :
+  assert property (@(posedge clk)
+      m_esc_req && !m_esc_grant && !m_esc_refuse |=>
+      !run || (m_esc_req && $stable(
+      m_esc_tag
+  )) || esc_drop_valid);
+
+  a_no_data_before_grant :
+  assert property (@(posedge clk) m_esc_valid |-> copy_active);
+
+  a_copy_beat_order :
+  assert property (@(posedge clk) m_esc_valid |-> m_esc_beat == copy_beat);
+
+  a_copy_valid_held :
+  assert property (@(posedge clk) m_esc_valid && !m_esc_ready |=> (m_esc_valid && $stable(
+      m_esc_beat
+  ) && $stable(
+      m_esc_data
+  )) || m_esc_abort || !run);
+
+  a_abort_in_copy :
+  assert property (@(posedge clk) m_esc_abort |-> copy_active);
+
+  a_abort_drops_block :
+  assert property (@(posedge clk) run && m_esc_abort |-> esc_drop_valid);
+
+  a_drop_escalated_only :
+  assert property (@(posedge clk)
+      esc_drop_valid |-> escalated.size() > 0 && esc_drop_arrival == escalated[0][`TRO_ARRIVAL_W-1:0]);
+
+  a_restart_aborts_copy :
+  assert property (@(posedge clk) rst_n && restart && copy_active |-> m_esc_abort);
+
+  a_waiting_list_bound :
+  assert property (@(posedge clk) rst_n |-> pending_count <= PENDING_MAX);
+
+endmodule
+
+bind tro_hard_decoder tro_hard_decoder_chk u_tro_hard_decoder_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .restart            (restart),
+    .epoch              (epoch),
+    .s_blk_valid        (s_blk_valid),
+    .s_blk_beat         (s_blk_beat),
+    .s_blk_data         (s_blk_data),
+    .s_blk_abort        (s_blk_abort),
+    .m_frame_valid      (m_frame_valid),
+    .m_frame_beat       (m_frame_beat),
+    .m_frame_data       (m_frame_data),
+    .m_verdict_valid    (m_verdict_valid),
+    .m_verdict_ok       (m_verdict_ok),
+    .m_verdict_escalate (m_verdict_escalate),
+    .m_verdict_corrected(m_verdict_corrected),
+    .m_verdict_arrival  (m_verdict_arrival),
+    .m_esc_req          (m_esc_req),
+    .m_esc_tag          (m_esc_tag),
+    .m_esc_grant        (m_esc_grant),
+    .m_esc_refuse       (m_esc_refuse),
+    .m_esc_valid        (m_esc_valid),
+    .m_esc_ready        (m_esc_ready),
+    .m_esc_beat         (m_esc_beat),
+    .m_esc_data         (m_esc_data),
+    .m_esc_abort        (m_esc_abort),
+    .esc_drop_valid     (esc_drop_valid),
+    .esc_drop_arrival   (esc_drop_arrival),
+    .pending_count      (u_escalation.pending_count_reg)
+);
