@@ -1,8 +1,8 @@
 `include "tro_defs.vh"
 
 // Marker search and lock of one receive lane. The lane word is compared with
-// the lane's marker pattern over two stages (partial population counts, then
-// their sum), and the lock state machine runs on the second stage. A match
+// the lane's marker pattern over two stages (clamped population counts of each
+// half, then their sum), and the lock state machine runs on the second stage. A match
 // opens a candidate phase of the shared word counter, and a second match at
 // the same phase one marker period later locks the lane.
 module tro_rx_lane_lock #(
@@ -28,7 +28,13 @@ module tro_rx_lane_lock #(
   localparam GROUPS = 4;
   localparam GROUP_W = `TRO_LANE_W / GROUPS;
   localparam GROUP_COUNT_W = 6;
-  localparam SUM_W = 8;
+  localparam HALVES = 2;
+  localparam HALF_SUM_W = 7;
+  // A half count above the match limit already decides the compare, so each
+  // half is clamped to the limit plus one before it is registered
+  localparam CLAMP_W = 4;
+  localparam [CLAMP_W-1:0] CLAMP_MAX = `TRO_AM_MATCH_MAX + 1;
+  localparam SUM_W = CLAMP_W + 1;
   localparam PHASE_W = `TRO_AM_COUNT_W + 1;
   localparam MISS_W = 2;
   localparam LAST_MISS = `TRO_AM_LOSS_MISSES - 1;
@@ -63,23 +69,27 @@ module tro_rx_lane_lock #(
     end
   endfunction
 
-  // Stage 1: partial counts of differing bits
+  // Stage 1: counts of differing bits per half lane, clamped
   wire [`TRO_LANE_W-1:0] difference = s1_word ^ PATTERN;
-  reg [GROUPS*GROUP_COUNT_W-1:0] partial_reg;
-  integer group;
-  always @(posedge clk) begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      partial_reg[group*GROUP_COUNT_W+:GROUP_COUNT_W] <=
-          popcount32(difference[group*GROUP_W+:GROUP_W]);
+  reg [HALVES*CLAMP_W-1:0] half_reg;
+  reg [HALVES*CLAMP_W-1:0] half_next;
+  reg [HALF_SUM_W-1:0] half_count;
+  integer half;
+  always @(*) begin
+    for (half = 0; half < HALVES; half = half + 1) begin
+      half_count = {1'b0, popcount32(difference[(2*half)*GROUP_W+:GROUP_W])} +
+          {1'b0, popcount32(difference[(2*half+1)*GROUP_W+:GROUP_W])};
+      half_next[half*CLAMP_W+:CLAMP_W] = (half_count > {3'b000, CLAMP_MAX}) ? CLAMP_MAX :
+          half_count[CLAMP_W-1:0];
     end
   end
 
+  always @(posedge clk) begin
+    half_reg <= half_next;
+  end
+
   // Stage 2: total and match
-  wire [SUM_W-1:0] pair_low = {2'b00, partial_reg[0+:GROUP_COUNT_W]} +
-      {2'b00, partial_reg[GROUP_COUNT_W+:GROUP_COUNT_W]};
-  wire [SUM_W-1:0] pair_high = {2'b00, partial_reg[2*GROUP_COUNT_W+:GROUP_COUNT_W]} +
-      {2'b00, partial_reg[3*GROUP_COUNT_W+:GROUP_COUNT_W]};
-  wire [SUM_W-1:0] distance = pair_low + pair_high;
+  wire [SUM_W-1:0] distance = {1'b0, half_reg[0+:CLAMP_W]} + {1'b0, half_reg[CLAMP_W+:CLAMP_W]};
   wire match = distance <= `TRO_AM_MATCH_MAX;
 
   // Lock state
