@@ -18,11 +18,13 @@ MUTANT_TIMEOUT ?= 600
 
 # Shipped builds: the file lists each reads and the tops it is linted and
 # elaborated with. Every common cell is a top of its own.
-BUILDS := common path headers
+BUILDS := common path csr headers
 LISTS_common := rtl/common.f
 TOPS_common = $(basename $(notdir $(wildcard rtl/common/tro_*.v)))
 LISTS_path := rtl/common.f rtl/path.f
 TOPS_path := tro_rx_adapter tro_pc_encoder tro_hard_decoder
+LISTS_csr := rtl/csr.f
+TOPS_csr := tro_csr
 # Units with fixed ports that are not built yet
 LISTS_headers := rtl/headers.f
 TOPS_headers := $(basename $(notdir $(filter rtl/%.v,$(file <rtl/headers.f))))
@@ -41,7 +43,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants synth pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants accuracy synth pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -49,6 +51,7 @@ help:
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
+	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make pnr       layout at reduced sizes"
 
@@ -140,6 +143,11 @@ MODELS := $(wildcard model/*.m)
 
 model:
 	@scripts/run_models $(BUILD)/model $(MODELS)
+
+# Soft decoding accuracy of the fixed-point model against the float model,
+# outside CI because it takes several minutes on every core
+accuracy:
+	@cd dv/model && $(PYTHON) -m tromodel.accuracy --blocks 10000 --seed 1
 
 # Layout flow, not set up yet
 synth pnr:

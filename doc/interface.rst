@@ -1482,8 +1482,10 @@ Registers
 
 The register block is an APB3 slave with 12-bit byte addresses and 32-bit
 registers on word addresses. ``sw/tro_regs.h`` gives the same map as C
-macros. The register block is not built yet, so the RTL column of the map
-reads "not built" for all registers.
+macros. Every register of the map is built. Most of the units that drive
+the status fields and counter events, and that use the settings, are not
+built yet, so in today's top those fields read zero and those counters do not
+move.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1534,175 +1536,175 @@ and n a destination node (0 to 15).
      - ``ID``
      - RO
      - 0x54524C4C
-     - not built
+     - built
      - Identification
    * - 0x004
      - ``VERSION``
      - RO
      - 0x00000100
-     - not built
+     - built
      - Version
    * - 0x008
      - ``SIZES``
      - RO
      - 0x00204248
-     - not built
+     - built
      - Top parameters
    * - 0x00C
      - ``STORE_SIZES``
      - RO
      - 0x01000200
-     - not built
+     - built
      - Flit store parameters
    * - 0x010
      - ``LEADER``
      - RW
      - 0x00000000
-     - not built
+     - built
      - Leader end per bundle
    * - 0x014
      - ``IRQ_RAW``
      - RO
      - 0x00000000
-     - not built
+     - built
      - Latched interrupt events
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
-     - not built
+     - built
      - Interrupt enables
    * - 0x01C
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - not built
+     - built
      - Enabled interrupt events
    * - 0x040 + 4p
      - ``PATH_CFG[p]``
      - RW
      - 0x00000000
-     - not built
+     - built
      - Path enable, bundle and position
    * - 0x060 + 4p
      - ``PATH_STATUS[p]``
      - RO
      - 0x00000000
-     - not built
+     - built
      - Path state, lock and health
    * - 0x080 + 4n
      - ``ROUTE[n]``
      - RW
      - 0x00000000
-     - not built
+     - built
      - Output bundle of destination n
    * - 0x0C0 + 8b + 4v
      - ``RESERVE[b][v]``
      - RW
      - 0x00000010
-     - not built
+     - built
      - Reserved flit store slots
    * - 0x0E0 + 4b
      - ``BUNDLE_STATUS[b]``
      - RO
      - 0x00000100
-     - not built
+     - built
      - Bundle paths, initialization and load
    * - 0x100
      - ``HEALTH_CFG``
      - RW
      - 0x40201006
-     - not built
+     - built
      - Health figure shift and weights
    * - 0x104
      - ``DEGRADE``
      - RW
      - 0x00200040
-     - not built
+     - built
      - Own-degraded thresholds
    * - 0x108
      - ``HEALTH_DOWN``
      - RW
      - 0x00044000
-     - not built
+     - built
      - Down threshold and timeout count
    * - 0x10C
      - ``HEALTH_HOLD``
      - RW
      - 0x00000400
-     - not built
+     - built
      - Hold time of the degrade thresholds
    * - 0x110
      - ``LOAD``
      - RW
      - 0x00005028
-     - not built
+     - built
      - Load thresholds
    * - 0x114
      - ``PARK_HOLD``
      - RW
      - 0x00000004
-     - not built
+     - built
      - Low windows before parking
    * - 0x118
      - ``DRAIN_LIMIT``
      - RW
      - 0x00001000
-     - not built
+     - built
      - Longest drain before cancel
    * - 0x11C
      - ``BACKLOG_LIMIT``
      - RW
      - 0x00000040
-     - not built
+     - built
      - Backlog that wakes a path
    * - 0x120
      - ``WEIGHTS``
      - RW
      - 0x00000110
-     - not built
+     - built
      - Scheduler weights
    * - 0x124
      - ``REPLAY_TIMEOUT``
      - RW
      - 0x000004B0
-     - not built
+     - built
      - Replay timer
    * - 0x128
      - ``BUNDLE_TIMEOUT``
      - RW
      - 0x00010000
-     - not built
+     - built
      - Bundle timer
    * - 0x12C
      - ``POWER_TIMEOUT``
      - RW
      - 0x00002000
-     - not built
+     - built
      - PHY power handshake limit
    * - 0x130
      - ``WAKE_TIMEOUT``
      - RW
      - 0x00008000
-     - not built
+     - built
      - Longest WAKING time
    * - 0x134
      - ``RESTART_HOLDOFF``
      - RW
      - 0x00000400
-     - not built
+     - built
      - Time in DOWN before a restart
    * - 0x200 + 0x40p + 4i
      - ``PATH_CNT[p][i]``
      - Counter
      - 0x00000000
-     - not built
+     - built
      - Path counters, i from 0 to 14
    * - 0x400 + 0x20b + 4i
      - ``BUNDLE_CNT[b][i]``
      - Counter
      - 0x00000000
-     - not built
+     - built
      - Bundle counters, i from 0 to 4
 
 All other addresses are unmapped, including 0x23C + 0x40p and 0x414 to
@@ -1936,8 +1938,9 @@ Health and power settings
      - ``RESTART_HOLDOFF``
 
 
-A write of zero to a weight, a timeout, or a hold time is
-refused. With the default weights a DEGRADED path carries one seventeenth of a
+A write of zero to a weight, a timeout, a hold time, ``DRAIN_LIMIT`` or
+``RESTART_HOLDOFF`` is refused. Zero is accepted in ``HEALTH_DOWN.TIMEOUTS``,
+where it turns the consecutive-timeout rule off. With the default weights a DEGRADED path carries one seventeenth of a
 two-path bundle's new flits, under the 10% that the bad-path requirement asks.
 
 Status
@@ -2095,7 +2098,9 @@ Counters
      - Flits discarded when the partner initialized the bundle
 
 A counter may see several events in one cycle (two store classifications, for
-example) and adds all of them.
+example) and adds all of them. ``CRC_ERROR`` and ``FLIT_RX`` of one path can
+take an event from the path's own flit check and one from the soft decoders'
+flit check in the same cycle.
 
 Interrupts
 ~~~~~~~~~~

@@ -9,6 +9,5 @@ rtl/core/tro_flit_store.v
 rtl/core/tro_switch_sched.v
 rtl/core/tro_multipath_sched.v
 rtl/core/tro_path_manager.v
-rtl/core/tro_csr.v
 rtl/top/tro_path.v
 rtl/top/tro_top.v

@@ -35,8 +35,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_multipath_sched.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_multipath_sched.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_path_manager.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_csr.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_csr.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_path.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/tro_path.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_top.v"

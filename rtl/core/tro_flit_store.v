@@ -44,11 +44,12 @@ module tro_flit_store #(
     // Cumulative credits granted per input bundle and VC
     output wire [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count,
 
-    // Events
-    output wire                                  stat_duplicate,
-    output wire                                  stat_beyond,
-    output wire                                  stat_unrouted,
-    output wire                                  stat_flushed
+    // Counter events per bundle, each a count in the cycle
+    output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_duplicate,
+    output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_over_credit,
+    output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_unrouted,
+    output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_timeout_discard,
+    output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_init_discard
 );
 
     // Interface only: outputs held inactive until the unit is built
@@ -62,9 +63,10 @@ module tro_flit_store #(
     assign m_rel_valid = 1'b0;
     assign m_rel = {`TRO_RELEASE_W{1'b0}};
     assign credit_count = {(BUNDLES * `TRO_VCS * `TRO_CREDIT_W) {1'b0}};
-    assign stat_duplicate = 1'b0;
-    assign stat_beyond = 1'b0;
-    assign stat_unrouted = 1'b0;
-    assign stat_flushed = 1'b0;
+    assign ev_duplicate = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
+    assign ev_over_credit = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
+    assign ev_unrouted = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
+    assign ev_timeout_discard = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
+    assign ev_init_discard = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
 
 endmodule

@@ -33,8 +33,8 @@ module tro_soft_rx #(
     output wire [PATHS-1:0]                      event_valid,
     output wire [`TRO_SOFT_EVENT_W-1:0]          event_data,
 
-    output wire                                  stat_soft_ok,
-    output wire                                  stat_soft_fail
+    output wire [PATHS-1:0]                      stat_soft_ok,
+    output wire [PATHS-1:0]                      stat_soft_fail
 );
 
     // Interface only: outputs held inactive until the unit is built
@@ -48,7 +48,7 @@ module tro_soft_rx #(
     assign m_commit_desc = {`TRO_COMMIT_W{1'b0}};
     assign event_valid = {PATHS{1'b0}};
     assign event_data = {`TRO_SOFT_EVENT_W{1'b0}};
-    assign stat_soft_ok = 1'b0;
-    assign stat_soft_fail = 1'b0;
+    assign stat_soft_ok = {PATHS{1'b0}};
+    assign stat_soft_fail = {PATHS{1'b0}};
 
 endmodule

@@ -32,13 +32,13 @@ module tro_switch_sched #(
     output wire [`TRO_DESC_W-1:0]                m_grant_desc,
 
     // Backlog per output bundle, for the power manager
-    output wire [BUNDLES*`TRO_SLOT_ID_W-1:0]     backlog
+    output wire [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] backlog
 );
 
     // Interface only: outputs held inactive until the unit is built
     assign s_rel_ready = 1'b0;
     assign m_grant_valid = 1'b0;
     assign m_grant_desc = {`TRO_DESC_W{1'b0}};
-    assign backlog = {(BUNDLES * `TRO_SLOT_ID_W) {1'b0}};
+    assign backlog = {(BUNDLES * (`TRO_SLOT_ID_W + 1)) {1'b0}};
 
 endmodule

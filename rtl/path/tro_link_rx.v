@@ -57,7 +57,8 @@ module tro_link_rx (
 
     // Health events
     output wire                               stat_crc_error,
-    output wire                               stat_nak,
+    output wire                               stat_nak_sent,
+    output wire                               stat_flit_rx,
     output wire                               stat_duplicate,
     output wire                               stat_beyond,
     output wire [2:0]                         pending_count
@@ -83,7 +84,8 @@ module tro_link_rx (
     assign m_ctl_info = {`TRO_SLOT_W{1'b0}};
     assign window = {`TRO_WIN_W{1'b0}};
     assign stat_crc_error = 1'b0;
-    assign stat_nak = 1'b0;
+    assign stat_nak_sent = 1'b0;
+    assign stat_flit_rx = 1'b0;
     assign stat_duplicate = 1'b0;
     assign stat_beyond = 1'b0;
     assign pending_count = 3'd0;

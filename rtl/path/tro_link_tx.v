@@ -60,7 +60,9 @@ module tro_link_tx (
     output wire                               m_frame_valid,
     input  wire                               m_frame_ready,
     output wire [`TRO_BEAT_IDX_W-1:0]         m_frame_beat,
-    output wire [`TRO_FRAME_BEAT_W-1:0]       m_frame_data
+    output wire [`TRO_FRAME_BEAT_W-1:0]       m_frame_data,
+
+    output wire                               stat_flit_tx
 );
 
     // Interface only: outputs held inactive until the unit is built
@@ -81,5 +83,6 @@ module tro_link_tx (
     assign m_frame_valid = 1'b0;
     assign m_frame_beat = {`TRO_BEAT_IDX_W{1'b0}};
     assign m_frame_data = {`TRO_FRAME_BEAT_W{1'b0}};
+    assign stat_flit_tx = 1'b0;
 
 endmodule

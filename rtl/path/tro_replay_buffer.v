@@ -63,7 +63,7 @@ module tro_replay_buffer #(
     output wire                                   room_replay,
     output wire                                   window_empty,
     output wire                                   entries_free,
-    output wire                                   stat_nak,
+    output wire                                   stat_nak_received,
     output wire                                   stat_timeout,
     output wire                                   stat_replay
 );
@@ -88,7 +88,7 @@ module tro_replay_buffer #(
     assign room_replay = 1'b0;
     assign window_empty = 1'b1;
     assign entries_free = 1'b1;
-    assign stat_nak = 1'b0;
+    assign stat_nak_received = 1'b0;
     assign stat_timeout = 1'b0;
     assign stat_replay = 1'b0;
 

@@ -25,6 +25,7 @@ module tro_path (
 
     // Receive status
     output wire                                   lock,
+    output wire [`TRO_LANES-1:0]                  lane_lock,
     output wire                                   lock_lost,
     output wire                                   verdict_valid,
     output wire [7:0]                             verdict_corrected,
@@ -136,7 +137,10 @@ module tro_path (
     output wire                                   entries_free,
     output wire [2:0]                             pending_count,
     output wire                                   stat_crc_error,
-    output wire                                   stat_nak,
+    output wire                                   stat_nak_sent,
+    output wire                                   stat_nak_received,
+    output wire                                   stat_flit_rx,
+    output wire                                   stat_flit_tx,
     output wire                                   stat_timeout,
     output wire                                   stat_replay
 );
@@ -145,6 +149,7 @@ module tro_path (
     assign m_tx_valid = 1'b0;
     assign m_tx_data = {`TRO_BEAT_W{1'b0}};
     assign lock = 1'b0;
+    assign lane_lock = {`TRO_LANES{1'b0}};
     assign lock_lost = 1'b0;
     assign verdict_valid = 1'b0;
     assign verdict_corrected = 8'd0;
@@ -198,7 +203,10 @@ module tro_path (
     assign entries_free = 1'b1;
     assign pending_count = 3'd0;
     assign stat_crc_error = 1'b0;
-    assign stat_nak = 1'b0;
+    assign stat_nak_sent = 1'b0;
+    assign stat_nak_received = 1'b0;
+    assign stat_flit_rx = 1'b0;
+    assign stat_flit_tx = 1'b0;
     assign stat_timeout = 1'b0;
     assign stat_replay = 1'b0;
 

@@ -1,4 +1,12 @@
-"""Soft decoding accuracy: fixed-point against float frame error rate near 1e-2."""
+"""Soft decoding accuracy: fixed-point against float frame error rate near 1e-2.
+
+The block receives each bit as a hard decision and a 3-bit reliability, so the
+float reference decodes those same inputs (each reliability at the middle of
+its interval) in floating point, and the ratio measures what the decoder's own
+fixed-point arithmetic loses. A float decoder on the unquantised line values
+is run beside it for information: the gap between the two is the cost of the
+3-bit reliability of the PHY interface.
+"""
 
 import argparse
 import math
@@ -55,19 +63,21 @@ def run_chunk(job):
 
     result = {"escalated": verdict == product.ESCALATE}
     decoded, outcome, used, _ = soft_float.decode(soft)
-    result["float_error"] = frame_errors(sent, decoded, outcome)
-    result["float_halves"] = used
-    if with_fixed:
-        # Float decoder on the 3-bit reliabilities, each at the middle of its interval
-        midpoint = (1.0 - 2.0 * hard) * (2.0 * rel + 1.0) * channel.REL_STEP / 2.0
-        quantised_decoded, quantised_outcome, quantised_used, _ = soft_float.decode(midpoint)
-        result["quantised_error"] = frame_errors(sent, quantised_decoded, quantised_outcome)
-        result["quantised_halves"] = quantised_used
+    result["unquantised_error"] = frame_errors(sent, decoded, outcome)
+    result["unquantised_halves"] = used
 
+    # Float reference on the 3-bit reliabilities, each at the middle of its interval
+    midpoint = (1.0 - 2.0 * hard) * (2.0 * rel + 1.0) * channel.REL_STEP / 2.0
+    reference_decoded, reference_outcome, reference_used, _ = soft_float.decode(midpoint)
+    result["float_error"] = frame_errors(sent, reference_decoded, reference_outcome)
+    result["float_halves"] = reference_used
+
+    if with_fixed:
         fixed_decoded, fixed_outcome, fixed_used, _ = soft_fixed.decode(hard, rel)
         result["fixed_error"] = frame_errors(sent, fixed_decoded, fixed_outcome)
         result["fixed_halves"] = fixed_used
-        result["agree"] = (fixed_decoded == decoded).all(axis=-1) & (fixed_outcome == outcome)
+        result["agree"] = ((fixed_decoded == reference_decoded).all(axis=-1)
+                           & (fixed_outcome == reference_outcome))
     return result
 
 
@@ -125,8 +135,8 @@ def main(argv=None):
     escalated = result["escalated"]
     escalated_count = int(escalated.sum())
     columns = (("float", "float_error", "float_halves"),
-               ("float 3-bit", "quantised_error", "quantised_halves"),
-               ("fixed", "fixed_error", "fixed_halves"))
+               ("fixed", "fixed_error", "fixed_halves"),
+               ("unquantised", "unquantised_error", "unquantised_halves"))
     errors = {name: int(result[key].sum()) for name, key, _ in columns}
     fer = {name: rate(errors[name], args.blocks) for name in errors}
     ratio = fer["fixed"] / fer["float"] if errors["float"] else float("inf")
@@ -146,8 +156,8 @@ def main(argv=None):
           + "".join(f"{rate(int(result[key][escalated].sum()), escalated_count):>13.5f}" for _, key, _ in columns))
     print(f"escalated by the hard decoder: {escalated_count} of {args.blocks} blocks")
     print(f"fixed and float outputs equal on {int(result['agree'].sum())} of {args.blocks} blocks")
-    if errors["float 3-bit"]:
-        print(f"ratio fixed/float 3-bit {fer['fixed'] / fer['float 3-bit']:.3f}")
+    if errors["unquantised"]:
+        print(f"for information, fixed/unquantised float {fer['fixed'] / fer['unquantised']:.3f}")
     print(f"ratio fixed/float {ratio:.3f}, limit {RATIO_LIMIT}")
     if not near:
         print(f"float FER {fer['float']:.5f} is not within a factor {NEAR_FACTOR} of {TARGET_FER}")
