@@ -6,7 +6,10 @@ SIM_RUN := $(CURDIR)/tools/sim_run
 # Structural elaboration check in synthesis
 ELAB_CHECK := $(CURDIR)/tools/elab_check
 
+# Synthesis and timing of one unit
+SYNTH_UNIT := $(CURDIR)/tools/synth_unit
+
 export SIM_RUN
 
 # Commands the flow needs on PATH
-FLOW_TOOLS := poppy gatesyn
+FLOW_TOOLS := poppy gatesyn laypnr
