@@ -86,9 +86,9 @@ $(BUILD)/lint/%.slang: FORCE
 	@scripts/check --key lint:$*:slang --out $@ -- \
 	  slang -Irtl -y $(MACRO_MODELS) --error-limit 0 -Wextra -Werror $(addprefix -f ,$(call pair_lists,$*)) --top $(call pair_top,$*)
 
-# Elaboration in synthesis. The clock-gate wrapper is a black box there,
-# because synthesis maps it to the library's gating cell, so it is read only
-# inside the units that use it.
+# Elaboration in synthesis. The clock-gate wrapper holds its enable in a
+# latch by design, which the structural check would refuse, so it is a black
+# box there and is not a top of its own.
 ELAB_SKIP := tro_clock_gate
 ELAB_PAIRS := $(foreach pair,$(PAIRS),$(if $(filter $(ELAB_SKIP),$(notdir $(pair))),,$(pair)))
 ELAB_RESULTS := $(foreach pair,$(ELAB_PAIRS),$(BUILD)/elab/$(pair))
@@ -149,8 +149,27 @@ model:
 accuracy:
 	@cd dv/model && $(PYTHON) -m tromodel.accuracy --blocks 10000 --seed 1
 
+# Synthesis and timing, one run per unit of syn/synth.mk
+include syn/synth.mk
+SYNTH_TIMEOUT ?= 1800
+SYNTH_RESULTS := $(foreach unit,$(SYN_UNITS),$(BUILD)/synth/$(unit).result)
+SYNTH_TABLE := $(BUILD)/synth/table.tsv
+
+synth: $(SYNTH_RESULTS)
+	@printf 'unit\ttop\tcells\tmacros\tarea_um2\twns_ps\tspeed_spare_ps\treport_wns_ps\treport_tns_ps\tunintended_latches\tbc_hold_wns_ps\tworst_report_path\n' >$(SYNTH_TABLE)
+	@for unit in $(SYN_UNITS); do \
+	  if [ -s $(BUILD)/synth/$$unit/summary.tsv ]; then printf '%s\t' $$unit; cat $(BUILD)/synth/$$unit/summary.tsv; \
+	  else printf '%s\tno result\n' $$unit; fi; \
+	done >>$(SYNTH_TABLE)
+	@awk -F'\t' '{ printf "%-17s %-17s %7s %6s %9s %7s %7s %8s %11s %7s %8s\n", $$1, $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10, $$11 }' $(SYNTH_TABLE)
+	@$(PYTHON) scripts/summarize --label synth $(SYNTH_RESULTS)
+
+$(BUILD)/synth/%.result: FORCE
+	@SYN_INTENDED_LATCHES='$(SYN_LATCHES_$*)' scripts/check --key synth:$* --out $@ --timeout $(SYNTH_TIMEOUT) -- \
+	  $(SYNTH_UNIT) $(SYN_TOP_$*) $(BUILD)/synth/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
+
 # Layout flow, not set up yet
-synth pnr:
+pnr:
 	@echo "make $@: not set up yet" >&2
 	@false
 

@@ -1,0 +1,54 @@
+# Libraries, cells and units for synthesis and timing on ASAP7
+
+SYN_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(SYN_PLATFORM_DIR)/lib/NLDM
+SYN_SDC := syn/tro_unit.sdc
+
+# Standard cells at RVT, the slow corner for setup and the fast one for hold
+syn_cell_libs = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_$(1)_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib
+SYN_WC_LIBS := $(call syn_cell_libs,SS)
+SYN_BC_LIBS := $(call syn_cell_libs,FF)
+
+# Memory macros that the RAM wrappers tile. They have one corner only and
+# their own time unit, so they are read after the cells.
+SYN_MACRO_LIBS := $(addprefix $(SYN_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib \
+  fakeram7_128x64.lib fakeram7_2048x39.lib fakeram7_256x32.lib fakeregfile_128x64.lib)
+
+# Cells the platform keeps out of designs: the smallest drive strengths, which
+# crowd the routing, scan flip-flops and clock-gate cells
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Units, each a top of its file lists with optional parameters. The two RAM
+# shapes are those of the deskew buffer and the soft hold banks.
+SYN_UNITS := \
+  tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo \
+  tro_rr_arbiter tro_crc32_data tro_crc32_state tro_crc32_step \
+  tro_flit_check ram_sp_hold ram_1r1w_deskew \
+  tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr
+
+syn_common := tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo \
+  tro_rr_arbiter tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check
+$(foreach unit,$(syn_common),$(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f))
+$(foreach unit,tro_rx_adapter tro_pc_encoder tro_hard_decoder,\
+  $(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f rtl/path.f))
+
+SYN_TOP_tro_csr := tro_csr
+SYN_LIST_tro_csr := rtl/csr.f
+
+SYN_TOP_ram_sp_hold := tro_ram_sp
+SYN_LIST_ram_sp_hold := rtl/common.f
+SYN_PARAMS_ram_sp_hold := WIDTH=2048 DEPTH=24 ADDR_W=5
+
+SYN_TOP_ram_1r1w_deskew := tro_ram_1r1w
+SYN_LIST_ram_1r1w_deskew := rtl/common.f
+SYN_PARAMS_ram_1r1w_deskew := WIDTH=512 DEPTH=24 ADDR_W=5
+
+# The clock-gate wrapper holds its enable in a latch while the clock is high,
+# which is how the gate avoids glitches, so that latch is intended
+SYN_LATCHES_tro_clock_gate := enable_latch*
+
+export SYN_SDC SYN_WC_LIBS SYN_BC_LIBS SYN_MACRO_LIBS SYN_DONT_USE

@@ -1,0 +1,40 @@
+# Constraints for one unit of the block at 533 MHz (times in ps, loads in fF)
+
+set clock_period 1876
+set clock_port clk
+
+# Clocks
+# Port delays refer to a virtual clock of the same period, so that they count
+# from the clock edge at the registers, where the neighbouring unit launches
+# and captures them, and not from the clock's source.
+create_clock -name port_clk -period $clock_period
+if {[llength [get_ports -quiet $clock_port]] > 0} {
+  create_clock -name core_clk -period $clock_period [get_ports $clock_port]
+  set data_inputs [all_inputs -no_clocks]
+} else {
+  # A cell without a clock of its own gets what the port delays leave
+  set data_inputs [all_inputs]
+}
+
+# The ideal clock of synthesis has no skew, so we keep some room for the tree
+set_clock_uncertainty -setup 40 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
+
+# Port budget
+# A neighbouring unit launches from its own register and may add logic, so
+# inputs arrive at 30% of the period and outputs are due 30% before its end.
+# The early side assumes a fast clock-to-output of 2% of the period, which
+# every output must also give to the next unit.
+set input_max [expr {0.30 * $clock_period}]
+set input_min [expr {0.02 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {-0.02 * $clock_period}]
+
+set_input_delay -max $input_max -clock port_clk $data_inputs
+set_input_delay -min $input_min -clock port_clk $data_inputs
+set_output_delay -max $output_max -clock port_clk [all_outputs]
+set_output_delay -min $output_min -clock port_clk [all_outputs]
+
+# Drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
