@@ -42,7 +42,7 @@ def test_files_hold_the_blocks_and_the_model_result(case, tmp_path):
         assert np.array_equal(rel, block.rel)
         decoded, model_verdict, model_corrected = product.hard_decode(block.hard)
         assert np.array_equal(frame_bits, product.block_to_frame(decoded))
-        assert (verdict, corrected) == (model_verdict, model_corrected)
+        assert (verdict, corrected) == (model_verdict, min(model_corrected, vectors.CORRECTED_MAX))
 
 
 def _decode_without_refusal(hard):
@@ -109,6 +109,23 @@ def test_cases_have_their_property():
     for block in each("miscorrection"):
         result, sent = _outcome(block)
         assert result.verdict == OK and not sent and not crc.crc_ok(result.frame)
+
+    for number, block in enumerate(each("corrected_saturation")):
+        result, _ = _outcome(block)
+        _, _, raw = product.hard_decode(block.hard)
+        assert result.verdict == ESCALATE and result.corrected == 255
+        assert result.corrected_total == int(raw) == (256 if number % 2 == 0 else 255)
+        assert not block.hard[SHORTENED].any()
+        assert np.all(block.rel[tuple(np.array(block.errors).T)] >= product.REL_MAX - 1)
+
+
+def test_corrected_count_saturates_at_255():
+    assert vectors.CORRECTED_MAX == 255
+    block = vectors.generate("corrected_saturation", SEED_CASES, 1)[0]
+    result = vectors.expect(block)
+    assert (result.corrected_total, result.corrected) == (256, 255)
+    clean = vectors.generate("clean", SEED_CASES, 1)[0]
+    assert vectors.expect(clean).corrected == vectors.expect(clean).corrected_total == 0
 
 
 def test_command_line(tmp_path):

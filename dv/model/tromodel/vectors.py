@@ -15,6 +15,11 @@ LINE_DIGITS = (product.BEAT_WIDTH * (1 + product.REL_WIDTH)) // 4
 COUNT_DIGITS = 8
 PATTERN_TRIES = 10000
 
+# The verdict's bits-corrected field is 8 bits wide and holds at its maximum
+CORRECTED_WIDTH = 8
+CORRECTED_MAX = (1 << CORRECTED_WIDTH) - 1
+CHECK_BITS = hamming.PARITY_BITS + 1
+
 
 @dataclass
 class Block:
@@ -30,11 +35,18 @@ class Expected:
     frame: np.ndarray
     verdict: int
     corrected: int
+    corrected_total: int
+
+
+def expect_hard(hard):
+    """What the decoder must report for received hard bits."""
+    decoded, verdict, corrected = product.hard_decode(hard)
+    total = int(corrected)
+    return Expected(product.block_to_frame(decoded), int(verdict), min(total, CORRECTED_MAX), total)
 
 
 def expect(block):
-    decoded, verdict, corrected = product.hard_decode(block.hard)
-    return Expected(product.block_to_frame(decoded), int(verdict), int(corrected))
+    return expect_hard(block.hard)
 
 
 def _sent(rng):
@@ -293,6 +305,89 @@ def case_miscorrection(seed, count):
     return blocks
 
 
+def _check_matrix():
+    bits = np.arange(CHECK_BITS)[:, None]
+    return ((hamming.COLUMN_CHECK[None, :] >> bits) & 1).astype(np.uint8)
+
+
+def _unit_syndrome_words(check, allowed):
+    """Words w_k on the allowed positions whose check value is bit k alone."""
+    columns = np.nonzero(allowed)[0]
+    work = np.concatenate([check[:, columns], np.eye(CHECK_BITS, dtype=np.uint8)], axis=1)
+    pivots = []
+    for column in range(len(columns)):
+        rows = [r for r in range(len(pivots), CHECK_BITS) if work[r, column]]
+        if not rows:
+            continue
+        top = len(pivots)
+        work[[top, rows[0]]] = work[[rows[0], top]]
+        for r in range(CHECK_BITS):
+            if r != top and work[r, column]:
+                work[r] ^= work[top]
+        pivots.append(column)
+        if len(pivots) == CHECK_BITS:
+            break
+    if len(pivots) != CHECK_BITS:
+        raise RuntimeError("allowed positions do not reach every check value")
+    words = np.zeros((SIDE, CHECK_BITS), dtype=np.uint8)
+    for row, column in enumerate(pivots):
+        words[columns[column]] = work[row, len(columns):]
+    return words
+
+
+def _affine_permutation(rng):
+    """Permutation of positions, affine on their syndromes, with row 56 off the shortened columns."""
+    syndrome_bits = ((hamming.SYNDROME_OF_POSITION[:, None] >> np.arange(hamming.PARITY_BITS)) & 1)
+    position_of = hamming.POSITION_OF_SYNDROME.copy()
+    position_of[0] = hamming.OVERALL_COLUMN
+    while True:
+        matrix = rng.integers(0, 2, (hamming.PARITY_BITS, hamming.PARITY_BITS))
+        if round(abs(np.linalg.det(matrix))) % 2 == 1:
+            break
+    image = (syndrome_bits @ matrix.T % 2) @ (1 << np.arange(hamming.PARITY_BITS))
+    free_columns = np.nonzero(~SHORTENED[product.LAST_INFO_ROW])[0]
+    target = int(rng.choice(free_columns))
+    offset = int(image[product.LAST_INFO_ROW]) ^ int(hamming.SYNDROME_OF_POSITION[target])
+    return position_of[image ^ offset]
+
+
+def case_corrected_saturation(seed, count):
+    # Every line takes one correction in each of the four half-passes. The
+    # errors are Y + P + F, where P is a permutation matrix, Y has codeword
+    # columns and Y + P has codeword rows (such a Y exists because P is affine
+    # on the syndromes), and F holds one error in every row. The first row pass
+    # removes F, each column pass takes Y + P to Y and the second row pass takes
+    # Y back to Y + P, so 256 bits are corrected. Leaving F out of one row
+    # gives 255.
+    payload = channel.generator(seed, channel.STREAM_PAYLOAD)
+    pattern = channel.generator(seed, channel.STREAM_PATTERN)
+    check = _check_matrix()
+    unit_words = _unit_syndrome_words(check, ~SHORTENED[product.LAST_INFO_ROW])
+    blocks = []
+    for index in range(count):
+        permutation = _affine_permutation(pattern)
+        moved = np.zeros((SIDE, SIDE), dtype=np.uint8)
+        moved[np.arange(SIDE), permutation] = 1
+        column_words = (check[:, permutation].T.astype(np.int64) @ unit_words.T) % 2
+        errors = (column_words.astype(np.uint8) ^ moved)
+        skipped_row = int(pattern.integers(SIDE)) if index % 2 == 1 else None
+        for row in range(SIDE):
+            if row != skipped_row:
+                errors[row, pattern.choice(np.nonzero(~SHORTENED[row])[0])] ^= 1
+        positions = np.argwhere(errors)
+        sent_frame, codeword = _sent(payload)
+        error_rel = pattern.integers(product.REL_MAX - 1, product.REL_MAX + 1, len(positions))
+        hard, rel = channel.inject(codeword, positions, error_rel=error_rel)
+        note = (f"{len(positions)} high-reliability errors, every line corrected in every half-pass"
+                + (f" but row {skipped_row} in the first" if skipped_row is not None else ""))
+        block = Block(sent_frame, hard, rel, note, [tuple(map(int, p)) for p in positions])
+        wanted = SIDE * 2 * product.HARD_PASSES - (skipped_row is not None)
+        if expect(block).corrected_total != wanted:
+            raise RuntimeError("saturation pattern did not correct every line in every half-pass")
+        blocks.append(block)
+    return blocks
+
+
 def _awgn_case(raw_ber):
     def generate(seed, count):
         payload = channel.generator(seed, channel.STREAM_PAYLOAD)
@@ -319,6 +414,7 @@ CASES = {
     "miscorrection": (case_miscorrection, 6),
     "awgn_ber_1e-3": (_awgn_case(1e-3), 64),
     "awgn_ber_1e-5": (_awgn_case(1e-5), 128),
+    "corrected_saturation": (case_corrected_saturation, 4),
 }
 
 
@@ -354,7 +450,8 @@ def write(blocks, out, case, seed):
         verdict = "ok" if result.verdict == product.OK else "escalate"
         sent = "sent frame" if np.array_equal(result.frame, block.sent) else "WRONG frame"
         crc_state = "CRC ok" if crc.crc_ok(result.frame) else "CRC bad"
-        notes.append(f"block {number}: {block.note}; expect {verdict}, {result.corrected} corrected, "
+        notes.append(f"block {number}: {block.note}; expect {verdict}, {result.corrected} corrected "
+                     f"of {result.corrected_total}, "
                      f"{sent}, {crc_state}")
 
     (out / "beats.hex").write_text("\n".join(beat_lines) + "\n")
