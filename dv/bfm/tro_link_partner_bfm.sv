@@ -1,0 +1,1202 @@
+// Link partner: the far end of one bundle, on the PHY side of its paths
+
+`include "tro_defs.vh"
+
+// Path p of the model sits at bundle position position_cfg[p]. It decodes on
+// hard bits only, and park and drain are not modelled, so a path shows UP or DOWN.
+module tro_link_partner_bfm
+  import tro_partner_codec_pkg::*;
+#(
+    parameter int PATHS = 4,
+    parameter int BUNDLE = 0,
+    parameter int CAPACITY = 64,
+    parameter int REPLAY_ENTRIES = `TRO_REPLAY_ENTRIES,
+    parameter int REPLAY_TIMEOUT = 1200,
+    parameter int SEND_QUEUE_LIMIT = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PHY side, flat per path like the block's own ports
+    output logic [            PATHS-1:0] m_tx_valid,
+    input  logic [            PATHS-1:0] m_tx_ready,
+    output logic [PATHS*`TRO_BEAT_W-1:0] m_tx_data,
+
+    input logic [                PATHS-1:0] s_rx_valid,
+    input logic [    PATHS*`TRO_BEAT_W-1:0] s_rx_data,
+    input logic [PATHS*`TRO_BEAT_REL_W-1:0] s_rx_rel,
+
+    // New flits from the traffic source
+    input  logic                      s_flit_valid,
+    output logic                      s_flit_ready,
+    input  logic                      s_flit_vc,
+    input  logic [   `TRO_NODE_W-1:0] s_flit_dest,
+    input  logic [`TRO_PAYLOAD_W-1:0] s_flit_payload,
+
+    // Flits released in BSN order
+    output logic                      m_deliver_valid,
+    output logic                      m_deliver_vc,
+    output logic [   `TRO_NODE_W-1:0] m_deliver_dest,
+    output logic [    `TRO_BSN_W-1:0] m_deliver_bsn,
+    output logic [`TRO_PAYLOAD_W-1:0] m_deliver_payload
+);
+
+  localparam int VCS = `TRO_VCS;
+  localparam int POSITIONS = `TRO_POSITIONS;
+  localparam int PSN_SPACE = 1 << `TRO_PSN_W;
+  localparam int BSN_SPACE = 1 << `TRO_BSN_W;
+  localparam int WINDOW = `TRO_PSN_WINDOW;
+  localparam int REORDER = `TRO_BSN_WINDOW;
+  localparam int AHEAD_MAX = `TRO_BSN_AHEAD_MAX;
+  localparam int PERIOD = `TRO_AM_DATA_BEATS + 1;
+  localparam int LS_HOLD = 16;
+  localparam int INIT_GUARD = 1024;
+  localparam int NO_PATH = -1;
+  localparam logic [`TRO_BEAT_W-1:0] MARKER_BEAT = {
+    `TRO_AM_LANE3, `TRO_AM_LANE2, `TRO_AM_LANE1, `TRO_AM_LANE0
+  };
+
+  // Health figure with the register defaults
+  localparam int HEALTH_SHIFT = 6;
+  localparam int HEALTH_ESC = 16;
+  localparam int HEALTH_NAK = 32;
+  localparam int HEALTH_TIMEOUT = 64;
+  localparam int HEALTH_MAX = 65535;
+
+  // Path modes
+  localparam int MODE_OFF = 0;
+  localparam int MODE_RESTART = 1;
+  localparam int MODE_UP = 2;
+
+  // Store outcomes
+  localparam int STORED = 0;
+  localparam int DUPLICATE = 1;
+  localparam int BEYOND = 2;
+  localparam int OLD_DUPLICATE = 3;
+
+  // Forced losses
+  localparam int LOSS_DATA = 0;
+  localparam int LOSS_ACK_CARRIER = 1;
+  localparam int LOSS_CONTROL = 2;
+  localparam int LOSS_LAST_DATA = 3;
+  localparam int DAMAGE_LINE = 0;
+  localparam int DAMAGE_CRC = 1;
+
+  typedef struct {
+    int path;
+    bit epoch;
+    logic [`TRO_PSN_W-1:0] base;
+    bit nak;
+    logic [WINDOW-1:0] map;
+    logic [WINDOW-1:0] mask;
+  } record_t;
+
+  typedef struct {
+    payload_t payload;
+    logic [`TRO_NODE_W-1:0] dest;
+  } new_flit_t;
+
+  typedef struct {
+    payload_t payload;
+    bit vc;
+    logic [`TRO_NODE_W-1:0] dest;
+    logic [`TRO_BSN_W-1:0] bsn;
+  } delivery_t;
+
+  typedef struct {
+    int kind;
+    int path;
+    int vc;
+    int bsn;
+    int psn;
+    int damage;
+  } loss_t;
+
+  typedef struct {
+    int kind;
+    int path;
+    bit data;
+    bit replay;
+    int vc;
+    int bsn;
+    int psn;
+    int record_position;
+    int record_base;
+    longint cycle;
+  } loss_done_t;
+
+  // Settings the bench may change before reset ends
+  string name = "partner";
+  int path_total = PATHS;
+  int position_cfg[PATHS];
+  int bundle_cfg = BUNDLE;
+  bit path_enable[PATHS];
+  bit new_flit_path[PATHS];
+
+  // Counters
+  longint cycle;
+  int flits_sent[VCS];
+  int replays_sent;
+  int control_sent;
+  int blocks_received;
+  int decode_failures;
+  int crc_errors;
+  int corrected_bits;
+  int naks_set;
+  int naks_received;
+  int timeouts;
+  int stored;
+  int duplicates;
+  int old_duplicates;
+  int beyond_credit;
+  int delivered;
+  int init_discards;
+  int restarts;
+  int mismatches;
+  int old_epoch_flits;
+  int stale_words;
+  int protocol_errors;
+  int initializations;
+  int lock_losses;
+
+  loss_t loss_requests[$];
+  loss_done_t losses_done[$];
+
+  // Transmit lanes
+  int tx_position[PATHS];
+  int tx_beat[PATHS];
+  bit tx_block_valid[PATHS];
+  block_t tx_block[PATHS];
+  bit tx_presented[PATHS];
+
+  // Path state
+  int mode[PATHS];
+  bit epoch_tx[PATHS];
+  bit restart_req[PATHS];
+  bit restart_seen_ack[PATHS];
+  bit partner_restart_on_path[PATHS];
+  bit credit_toggle[PATHS];
+  int health[PATHS];
+  int naks_since[PATHS];
+  int timeouts_since[PATHS];
+
+  // Transmit PSN window of each path
+  logic [`TRO_PSN_W-1:0] next_psn[PATHS];
+  logic [`TRO_PSN_W-1:0] psn_low[PATHS];
+  bit psn_open[PATHS][PSN_SPACE];
+  int psn_home[PATHS][PSN_SPACE];
+  int psn_entry[PATHS][PSN_SPACE];
+  logic [`TRO_GEN_W-1:0] psn_gen[PATHS][PSN_SPACE];
+  int timer[PATHS];
+  logic [`TRO_PSN_W-1:0] timer_psn[PATHS];
+  bit timer_running[PATHS];
+
+  // Replay data entries, each in the RAM of the path that first sent it
+  bit data_used[PATHS][REPLAY_ENTRIES];
+  logic [`TRO_GEN_W-1:0] data_gen[PATHS][REPLAY_ENTRIES];
+  bit data_marked[PATHS][REPLAY_ENTRIES];
+  bit data_vc[PATHS][REPLAY_ENTRIES];
+  logic [`TRO_BSN_W-1:0] data_bsn[PATHS][REPLAY_ENTRIES];
+  logic [`TRO_NODE_W-1:0] data_dest[PATHS][REPLAY_ENTRIES];
+  payload_t data_payload[PATHS][REPLAY_ENTRIES];
+  int data_current_path[PATHS][REPLAY_ENTRIES];
+  logic [`TRO_PSN_W-1:0] data_current_psn[PATHS][REPLAY_ENTRIES];
+
+  // Receive window of each path
+  bit rx_accepted[PATHS];
+  bit rx_epoch[PATHS];
+  logic [`TRO_PSN_W-1:0] rx_base[PATHS];
+  logic [WINDOW-1:0] rx_map[PATHS];
+  logic [`TRO_PSN_W-1:0] rx_psn_low[PATHS];
+  bit rx_psn_low_valid[PATHS];
+  logic [`TRO_PSN_W-1:0] rx_control_next[PATHS];
+  bit rx_control_valid[PATHS];
+  bit rx_nak[PATHS];
+  record_t records[$];
+
+  // Bundle: link-state word
+  logic [`TRO_LINK_STATE_W-1:0] ls_fields;
+  logic [`TRO_LS_COUNTER_W-1:0] ls_counter;
+  longint ls_last_bump;
+  logic [`TRO_LS_COUNTER_W-1:0] ls_newest;
+  bit ls_newest_valid;
+  bit partner_park[POSITIONS];
+  logic [`TRO_TX_STATE_W-1:0] partner_tx_state[POSITIONS];
+  bit partner_restart[POSITIONS];
+  int record_rotation;
+  logic [`TRO_PSN_W-1:0] last_record_base[POSITIONS];
+
+  // Bundle: initialization
+  bit requesting;
+  bit answering;
+  longint guard_until;
+
+  // Bundle and VC: sending and receiving
+  logic [`TRO_BSN_W-1:0] next_bsn[VCS];
+  logic [`TRO_BSN_W-1:0] credit_limit[VCS];
+  new_flit_t request_queue[$];
+  new_flit_t response_queue[$];
+  logic [`TRO_BSN_W-1:0] head[VCS];
+  bit store_full[VCS][BSN_SPACE];
+  payload_t store_payload[VCS][BSN_SPACE];
+  logic [`TRO_NODE_W-1:0] store_dest[VCS][BSN_SPACE];
+  delivery_t deliver_queue[$];
+
+  // Helpers
+
+  function automatic int path_of_position(input int position);
+    for (int p = 0; p < PATHS; p++) if (path_enable[p] && position_cfg[p] == position) return p;
+    return NO_PATH;
+  endfunction
+
+  function automatic bit running();
+    return !requesting && !answering;
+  endfunction
+
+  function automatic bit usable(input int p);
+    return path_enable[p] && mode[p] == MODE_UP && running();
+  endfunction
+
+  function automatic int psn_in_use(input int p);
+    return int'(`TRO_PSN_W'(next_psn[p] - psn_low[p]));
+  endfunction
+
+  function automatic logic [`TRO_CREDIT_W-1:0] credit_grant(input int vc);
+    return `TRO_CREDIT_W'(head[vc] + CAPACITY);
+  endfunction
+
+  function automatic void protocol_error(input string what);
+    protocol_errors++;
+    $display("%s: protocol error at cycle %0d: %s", name, cycle, what);
+  endfunction
+
+  // Reset
+
+  task automatic reset_state();
+    cycle = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      flits_sent[vc] = 0;
+      next_bsn[vc] = '0;
+      credit_limit[vc] = '0;
+      head[vc] = '0;
+      for (int b = 0; b < BSN_SPACE; b++) store_full[vc][b] = 1'b0;
+    end
+    replays_sent = 0;
+    control_sent = 0;
+    blocks_received = 0;
+    decode_failures = 0;
+    crc_errors = 0;
+    corrected_bits = 0;
+    naks_set = 0;
+    naks_received = 0;
+    timeouts = 0;
+    stored = 0;
+    duplicates = 0;
+    old_duplicates = 0;
+    beyond_credit = 0;
+    delivered = 0;
+    init_discards = 0;
+    restarts = 0;
+    mismatches = 0;
+    old_epoch_flits = 0;
+    stale_words = 0;
+    protocol_errors = 0;
+    initializations = 0;
+    lock_losses = 0;
+    losses_done.delete();
+    request_queue.delete();
+    response_queue.delete();
+    deliver_queue.delete();
+    records.delete();
+
+    for (int p = 0; p < PATHS; p++) begin
+      tx_position[p] = 0;
+      tx_beat[p] = 0;
+      tx_block_valid[p] = 1'b0;
+      tx_presented[p] = 1'b0;
+      mode[p] = path_enable[p] ? MODE_RESTART : MODE_OFF;
+      epoch_tx[p] = 1'b1;
+      restart_req[p] = 1'b1;
+      restart_seen_ack[p] = 1'b0;
+      partner_restart_on_path[p] = 1'b0;
+      credit_toggle[p] = 1'b0;
+      health[p] = 0;
+      naks_since[p] = 0;
+      timeouts_since[p] = 0;
+      next_psn[p] = '0;
+      psn_low[p] = '0;
+      timer_running[p] = 1'b0;
+      for (int x = 0; x < PSN_SPACE; x++) psn_open[p][x] = 1'b0;
+      for (int e = 0; e < REPLAY_ENTRIES; e++) begin
+        data_used[p][e] = 1'b0;
+        data_gen[p][e] = '0;
+        data_marked[p][e] = 1'b0;
+      end
+      clear_receive_window(p);
+      rx_accepted[p] = 1'b0;
+      rx_epoch[p] = 1'b0;
+    end
+
+    ls_fields = '0;
+    ls_counter = '0;
+    ls_last_bump = -longint'(LS_HOLD);
+    ls_newest = '0;
+    ls_newest_valid = 1'b0;
+    for (int q = 0; q < POSITIONS; q++) begin
+      partner_park[q] = 1'b0;
+      partner_tx_state[q] = `TRO_TX_DOWN;
+      partner_restart[q] = 1'b0;
+    end
+    record_rotation = 0;
+    for (int q = 0; q < POSITIONS; q++) last_record_base[q] = '0;
+    requesting  = 1'b1;
+    answering   = 1'b0;
+    guard_until = 0;
+  endtask
+
+  task automatic clear_receive_window(input int p);
+    rx_base[p] = '0;
+    rx_map[p] = '0;
+    rx_psn_low[p] = '0;
+    rx_psn_low_valid[p] = 1'b0;
+    rx_control_valid[p] = 1'b0;
+    rx_nak[p] = 1'b0;
+  endtask
+
+  initial begin
+    for (int p = 0; p < PATHS; p++) begin
+      position_cfg[p]  = p;
+      path_enable[p]   = 1'b1;
+      new_flit_path[p] = 1'b1;
+    end
+  end
+
+  // Health figure, once per decoded block
+
+  task automatic update_health(input int p, input int corrected, input bit failed);
+    int x;
+    x = corrected + (failed ? HEALTH_ESC : 0) + HEALTH_NAK * naks_since[p] +
+        HEALTH_TIMEOUT * timeouts_since[p];
+    naks_since[p] = 0;
+    timeouts_since[p] = 0;
+    health[p] = health[p] - (health[p] >>> HEALTH_SHIFT) + x;
+    if (health[p] > HEALTH_MAX) health[p] = HEALTH_MAX;
+  endtask
+
+  // Replay buffer
+
+  task automatic free_data(input int home, input int entry);
+    data_used[home][entry] = 1'b0;
+    data_marked[home][entry] = 1'b0;
+    data_gen[home][entry] = data_gen[home][entry] + 1'b1;
+  endtask
+
+  // NAK or timeout on one open PSN entry
+  task automatic lose_entry(input int p, input logic [`TRO_PSN_W-1:0] x);
+    int home;
+    int entry;
+    home  = psn_home[p][x];
+    entry = psn_entry[p][x];
+    if (data_used[home][entry] && data_gen[home][entry] == psn_gen[p][x] &&
+        data_current_path[home][entry] == p && data_current_psn[home][entry] == x)
+      data_marked[home][entry] = 1'b1;
+    psn_open[p][x] = 1'b0;
+  endtask
+
+  task automatic advance_psn_low(input int p);
+    while (psn_low[p] != next_psn[p] && !psn_open[p][psn_low[p]]) psn_low[p]++;
+  endtask
+
+  // Path DOWN: every open entry handled as a timeout, and a new restart
+  task automatic go_down(input int p);
+    logic [`TRO_PSN_W-1:0] x;
+    x = psn_low[p];
+    while (x != next_psn[p]) begin
+      if (psn_open[p][x]) lose_entry(p, x);
+      x++;
+    end
+    restarts++;
+    mode[p] = MODE_RESTART;
+    epoch_tx[p] = !epoch_tx[p];
+    restart_req[p] = 1'b1;
+    restart_seen_ack[p] = 1'b0;
+    next_psn[p] = '0;
+    psn_low[p] = '0;
+    timer_running[p] = 1'b0;
+    rx_accepted[p] = 1'b0;
+    clear_receive_window(p);
+  endtask
+
+  // All records of this cycle as one update: ACKs first, then NAKs
+  task automatic apply_records();
+    logic [`TRO_PSN_W-1:0] x;
+    logic [`TRO_PSN_W-1:0] distance;
+    int q;
+    int home;
+    int entry;
+    bit acked;
+
+    // A path in its restart exchange has no open entry. After a reset its
+    // epoch can equal the one the partner still holds, so its stale records
+    // are skipped here.
+    foreach (records[i]) begin
+      q = records[i].path;
+      if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
+      // The base may trail the next PSN by a full window of 64, never lead it
+      if (psn_newer(records[i].base, next_psn[q]))
+        protocol_error($sformatf(
+                       "path %0d: ACK base %0d beyond next PSN %0d", q, records[i].base, next_psn[q]
+                       ));
+      x = psn_low[q];
+      while (x != next_psn[q]) begin
+        if (psn_open[q][x]) begin
+          distance = x - records[i].base;
+          acked = int'(distance) >= WINDOW ||
+              (records[i].mask[distance[5:0]] && records[i].map[distance[5:0]]);
+          if (acked) begin
+            home = psn_home[q][x];
+            entry = psn_entry[q][x];
+            psn_open[q][x] = 1'b0;
+            if (data_used[home][entry] && data_gen[home][entry] == psn_gen[q][x])
+              free_data(home, entry);
+          end
+        end
+        x++;
+      end
+    end
+
+    foreach (records[i]) begin
+      q = records[i].path;
+      if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
+      if (!records[i].nak) continue;
+      x = records[i].base;
+      if (psn_in_use(
+              q
+          ) != 0 && int'(`TRO_PSN_W'(x - psn_low[q])) < psn_in_use(
+              q
+          ) && psn_open[q][x]) begin
+        naks_received++;
+        lose_entry(q, x);
+      end
+    end
+    records.delete();
+    for (int p = 0; p < PATHS; p++) advance_psn_low(p);
+  endtask
+
+  task automatic run_timers();
+    logic [`TRO_PSN_W-1:0] x;
+    for (int p = 0; p < PATHS; p++) begin
+      if (mode[p] != MODE_UP || psn_in_use(p) == 0) begin
+        timer_running[p] = 1'b0;
+        continue;
+      end
+      if (!timer_running[p] || timer_psn[p] != psn_low[p]) begin
+        timer_running[p] = 1'b1;
+        timer_psn[p] = psn_low[p];
+        timer[p] = 0;
+        continue;
+      end
+      timer[p]++;
+      if (timer[p] >= REPLAY_TIMEOUT) begin
+        timeouts++;
+        timeouts_since[p]++;
+        x = psn_low[p];
+        while (x != next_psn[p]) begin
+          if (psn_open[p][x]) lose_entry(p, x);
+          x++;
+        end
+        advance_psn_low(p);
+        timer_running[p] = 1'b0;
+      end
+    end
+  endtask
+
+  // Receive window
+
+  task automatic settle_window(input int p);
+    int shift;
+    bit nak;
+    if (rx_psn_low_valid[p] && psn_newer(rx_psn_low[p], rx_base[p])) begin
+      shift = int'(`TRO_PSN_W'(rx_psn_low[p] - rx_base[p]));
+      rx_map[p] = shift >= WINDOW ? '0 : rx_map[p] >> shift;
+      rx_base[p] = rx_psn_low[p];
+    end
+    while (rx_map[p][0]) begin
+      rx_map[p] = rx_map[p] >> 1;
+      rx_base[p]++;
+    end
+
+    // A control flit's next PSN counts only until the base reaches it, or
+    // after half the PSN space it would look newer again
+    if (rx_control_valid[p] && !psn_newer(rx_control_next[p], rx_base[p]))
+      rx_control_valid[p] = 1'b0;
+    nak = rx_map[p] != 0 || (rx_control_valid[p] && psn_newer(rx_control_next[p], rx_base[p]));
+    if (nak && !rx_nak[p]) begin
+      naks_set++;
+      naks_since[p]++;
+    end
+    rx_nak[p] = nak;
+  endtask
+
+  task automatic mark_received(input int p, input logic [`TRO_PSN_W-1:0] psn);
+    logic [`TRO_PSN_W-1:0] distance;
+    distance = psn - rx_base[p];
+    if (int'(distance) < WINDOW) rx_map[p][distance[5:0]] = 1'b1;
+  endtask
+
+  // Flit store
+
+  function automatic void release_in_order(input int vc);
+    delivery_t flit;
+    while (store_full[vc][head[vc]]) begin
+      flit.payload = store_payload[vc][head[vc]];
+      flit.vc = vc[0];
+      flit.dest = store_dest[vc][head[vc]];
+      flit.bsn = head[vc];
+      deliver_queue.push_back(flit);
+      store_full[vc][head[vc]] = 1'b0;
+      head[vc]++;
+    end
+  endfunction
+
+  function automatic int offer_to_store(input header_t h, input payload_t payload);
+    int distance;
+    distance = int'(`TRO_BSN_W'(h.bsn - head[h.vc]));
+    if (distance < REORDER) begin
+      if (store_full[h.vc][h.bsn]) begin
+        duplicates++;
+        return DUPLICATE;
+      end
+      if (distance >= CAPACITY)
+        protocol_error($sformatf(
+                       "VC %0d BSN %0d beyond the %0d credits granted from head %0d",
+                       h.vc,
+                       h.bsn,
+                       CAPACITY,
+                       head[h.vc]
+                       ));
+      store_full[h.vc][h.bsn] = 1'b1;
+      store_payload[h.vc][h.bsn] = payload;
+      store_dest[h.vc][h.bsn] = h.dest;
+      stored++;
+      release_in_order(int'(h.vc));
+      return STORED;
+    end
+    if (distance < AHEAD_MAX) begin
+      beyond_credit++;
+      protocol_error($sformatf("VC %0d BSN %0d beyond credit, head %0d", h.vc, h.bsn, head[h.vc]));
+      return BEYOND;
+    end
+    old_duplicates++;
+    return OLD_DUPLICATE;
+  endfunction
+
+  // Bundle initialization at this end
+  task automatic initialize_bundle();
+    initializations++;
+    for (int vc = 0; vc < VCS; vc++) begin
+      for (int b = 0; b < BSN_SPACE; b++) begin
+        if (store_full[vc][b]) init_discards++;
+        store_full[vc][b] = 1'b0;
+      end
+      next_bsn[vc] = '0;
+      credit_limit[vc] = '0;
+      head[vc] = '0;
+    end
+    for (int p = 0; p < PATHS; p++)
+      for (int e = 0; e < REPLAY_ENTRIES; e++)
+        if (data_used[p][e]) begin
+          init_discards++;
+          free_data(p, e);
+        end
+  endtask
+
+  // Link-state word of a flit of the current epoch
+  task automatic take_link_state(input int p, input logic [`TRO_LINK_STATE_W-1:0] word);
+    int own;
+    bit carried_restart;
+    logic [`TRO_LS_COUNTER_W-1:0] counter;
+    own = position_cfg[p];
+    carried_restart = word[own*`TRO_LS_PATH_W+`TRO_LS_RESTART];
+    counter = word[`TRO_LS_COUNTER];
+
+    // PSN_LOW always merges
+    if (!rx_psn_low_valid[p] || psn_newer(word[`TRO_LS_PSN_LOW], rx_psn_low[p]))
+      rx_psn_low[p] = word[`TRO_LS_PSN_LOW];
+    rx_psn_low_valid[p] = 1'b1;
+
+    if (!ls_newest_valid || counter_newer(
+            counter, ls_newest
+        ) || carried_restart || word[`TRO_LS_INIT]) begin
+      ls_newest = counter;
+      ls_newest_valid = 1'b1;
+      for (int q = 0; q < POSITIONS; q++) begin
+        partner_park[q] = word[q*`TRO_LS_PATH_W+`TRO_LS_PARK];
+        partner_tx_state[q] = word[q*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W];
+        partner_restart[q] = word[q*`TRO_LS_PATH_W+`TRO_LS_RESTART];
+      end
+    end else if (counter != ls_newest) begin
+      stale_words++;
+    end
+    partner_restart_on_path[p] = carried_restart;
+
+    // Bundle initialization
+    if (word[`TRO_LS_INIT] && !answering && cycle >= guard_until) begin
+      initialize_bundle();
+      answering = 1'b1;
+    end else if (answering && !word[`TRO_LS_INIT]) begin
+      answering   = 1'b0;
+      guard_until = cycle + longint'(INIT_GUARD);
+    end
+  endtask
+
+  // Restart request on a control flit
+  task automatic take_restart_request(input int p, input logic [63:0] info);
+    if (int'(info[`TRO_CTL_BUNDLE]) != bundle_cfg || int'(info[`TRO_CTL_POSITION]) != position_cfg[p]) begin
+      mismatches++;
+      if (mode[p] == MODE_UP) go_down(p);
+      return;
+    end
+    if (!rx_accepted[p] || rx_epoch[p] != info[`TRO_CTL_EPOCH]) begin
+      rx_accepted[p] = 1'b1;
+      rx_epoch[p] = info[`TRO_CTL_EPOCH];
+      clear_receive_window(p);
+    end
+  endtask
+
+  task automatic queue_record(input int position, input bit epoch,
+                              input logic [`TRO_PSN_W-1:0] base, input bit nak,
+                              input logic [WINDOW-1:0] map, input logic [WINDOW-1:0] mask);
+    record_t record;
+    record.path  = path_of_position(position);
+    record.epoch = epoch;
+    record.base  = base;
+    record.nak   = nak;
+    record.map   = map;
+    record.mask  = mask;
+    records.push_back(record);
+  endtask
+
+  task automatic take_credit(input int vc, input logic [`TRO_CREDIT_W-1:0] count);
+    if (bsn_newer(count, credit_limit[vc])) credit_limit[vc] = count;
+  endtask
+
+  // One decoded block from path p
+  task automatic receive_block(input int p, input block_t block);
+    frame_t frame;
+    header_t h;
+    int corrected;
+    bit ok;
+    bit control;
+    logic [63:0] info;
+    logic [`TRO_LINK_STATE_W-1:0] word;
+    payload_t payload;
+    int own;
+    int outcome;
+    logic [`TRO_PAYLOAD_W-1:0] content;
+
+    ok = hard_decode(block, frame, corrected);
+    blocks_received++;
+    corrected_bits += corrected;
+    update_health(p, corrected, !ok);
+    if (!ok) begin
+      decode_failures++;
+      return;
+    end
+    if (!crc_ok(frame)) begin
+      crc_errors++;
+      return;
+    end
+    h = unpack_header(frame[`TRO_HDR_W-1:0]);
+    if (h.kind != `TRO_KIND_DATA && h.kind != `TRO_KIND_CONTROL) begin
+      crc_errors++;
+      return;
+    end
+    if (mode[p] == MODE_OFF) return;
+
+    control = h.kind == `TRO_KIND_CONTROL;
+    content = frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W];
+    payload = content;
+    info = content[`TRO_CTL_INFO_LSB+:64];
+    word = frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W];
+    own = position_cfg[p];
+
+    // A new restart of the partner takes a finished path down first
+    if (mode[p] == MODE_UP && word[own*`TRO_LS_PATH_W+`TRO_LS_RESTART]) go_down(p);
+    if (control && info[`TRO_CTL_RESTART_REQ]) take_restart_request(p, info);
+
+    if (!rx_accepted[p] || h.epoch != rx_epoch[p]) begin
+      old_epoch_flits++;
+      if (!control && running()) void'(offer_to_store(h, payload));
+      return;
+    end
+
+    // Link-state word, then the piggybacked record and credit
+    take_link_state(p, word);
+    queue_record(int'(h.ack_path), h.ack_epoch, h.ack_base, h.ack_nak,
+                 WINDOW'(h.ack_map) << (`TRO_ACK_MAP_W * h.ack_chunk),
+                 WINDOW'({`TRO_ACK_MAP_W{1'b1}}) << (`TRO_ACK_MAP_W * h.ack_chunk));
+    take_credit(int'(h.credit_vc), h.credit_count);
+
+    if (control) begin
+      for (int q = 0; q < POSITIONS; q++) begin
+        if (!content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_VALID]) continue;
+        queue_record(q, content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_EPOCH],
+                     content[q*`TRO_CTL_RECORD_W+2+:`TRO_PSN_W],
+                     content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_NAK],
+                     content[q*`TRO_CTL_RECORD_W+10+:WINDOW], '1);
+      end
+      take_credit(0, info[`TRO_CTL_CREDIT_REQ]);
+      take_credit(1, info[`TRO_CTL_CREDIT_RSP]);
+      rx_control_next[p]  = info[`TRO_CTL_NEXT_PSN];
+      rx_control_valid[p] = 1'b1;
+      if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART) begin
+        restart_seen_ack[p] = 1'b1;
+        restart_req[p] = 1'b0;
+      end
+      if (info[`TRO_CTL_INIT_ACK]) requesting = 1'b0;
+    end
+
+    // Restart finishes on a flit with RESTART clear after both halves
+    if (mode[p] == MODE_RESTART && rx_accepted[p] && restart_seen_ack[p] &&
+        !word[own*`TRO_LS_PATH_W+`TRO_LS_RESTART]) begin
+      mode[p] = MODE_UP;
+      next_psn[p] = '0;
+      psn_low[p] = '0;
+    end
+
+    if (!control) begin
+      if (!running()) begin
+        init_discards++;
+      end else begin
+        outcome = offer_to_store(h, payload);
+        if (outcome != BEYOND) mark_received(p, h.psn);
+      end
+    end
+    settle_window(p);
+  endtask
+
+  // Own link-state word, held 16 cycles between changes
+  function automatic logic [`TRO_LINK_STATE_W-1:0] wanted_fields();
+    logic [`TRO_LINK_STATE_W-1:0] fields;
+    int p;
+    fields = '0;
+    for (int q = 0; q < POSITIONS; q++) begin
+      p = path_of_position(q);
+      if (p == NO_PATH) continue;
+      fields[q*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] = mode[p] == MODE_UP ? `TRO_TX_UP : `TRO_TX_DOWN;
+      fields[q*`TRO_LS_PATH_W+`TRO_LS_RESTART] = mode[p] == MODE_RESTART && restart_req[p];
+    end
+    fields[`TRO_LS_INIT] = requesting;
+    return fields;
+  endfunction
+
+  task automatic update_link_state();
+    logic [`TRO_LINK_STATE_W-1:0] fields;
+    fields = wanted_fields();
+    if (fields != ls_fields && cycle - ls_last_bump >= longint'(LS_HOLD)) begin
+      ls_fields = fields;
+      ls_counter++;
+      ls_last_bump = cycle;
+    end
+  endtask
+
+  function automatic logic [`TRO_LINK_STATE_W-1:0] link_state_word(input int p);
+    logic [`TRO_LINK_STATE_W-1:0] word;
+    word = ls_fields;
+    word[`TRO_LS_COUNTER] = ls_counter;
+    word[`TRO_LS_PSN_LOW] = psn_low[p];
+    return word;
+  endfunction
+
+  // Transmit: the record a header carries rotates over positions and chunks
+  task automatic pick_record(input int p, inout header_t h);
+    int accepted[$];
+    int q;
+    int chunk;
+    int rx_path;
+    for (int position = 0; position < POSITIONS; position++) begin
+      rx_path = path_of_position(position);
+      if (rx_path != NO_PATH && rx_accepted[rx_path]) accepted.push_back(rx_path);
+    end
+    if (accepted.size() == 0) accepted.push_back(p);
+    q = accepted[record_rotation%accepted.size()];
+    chunk = (record_rotation / accepted.size()) % (WINDOW / `TRO_ACK_MAP_W);
+    record_rotation++;
+    h.ack_path  = `TRO_POSITION_W'(position_cfg[q]);
+    h.ack_epoch = rx_epoch[q];
+    h.ack_base  = rx_base[q];
+    h.ack_nak   = rx_nak[q];
+    h.ack_chunk = `TRO_ACK_CHUNK_W'(chunk);
+    h.ack_map   = rx_map[q][`TRO_ACK_MAP_W*chunk+:`TRO_ACK_MAP_W];
+  endtask
+
+  // Replay target of a marked entry: the healthiest other usable path
+  function automatic int replay_target(input int home, input int entry);
+    int current;
+    int best;
+    current = data_current_path[home][entry];
+    best = NO_PATH;
+    for (int position = 0; position < POSITIONS; position++) begin
+      int q;
+      q = path_of_position(position);
+      if (q == NO_PATH || q == current || !usable(q)) continue;
+      if (best == NO_PATH || health[q] < health[best]) best = q;
+    end
+    if (best == NO_PATH && current != NO_PATH && usable(current)) best = current;
+    return best;
+  endfunction
+
+  function automatic logic [`TRO_BSN_W-1:0] oldest_unacked(input int vc);
+    int oldest_age;
+    int age;
+    oldest_age = 0;
+    for (int p = 0; p < PATHS; p++)
+    for (int e = 0; e < REPLAY_ENTRIES; e++)
+    if (data_used[p][e] && int'(data_vc[p][e]) == vc) begin
+      age = int'(`TRO_BSN_W'(next_bsn[vc] - data_bsn[p][e]));
+      if (age > oldest_age) oldest_age = age;
+    end
+    return `TRO_BSN_W'(next_bsn[vc] - oldest_age);
+  endfunction
+
+  function automatic bit may_send(input int vc);
+    logic [`TRO_BSN_W-1:0] distance;
+    if (vc == 0 ? request_queue.size() == 0 : response_queue.size() == 0) return 1'b0;
+    // n must be older than the credit limit G
+    distance = next_bsn[vc] - credit_limit[vc];
+    if (distance == 0 || int'(distance) < BSN_SPACE / 2) return 1'b0;
+    return int'(`TRO_BSN_W'(next_bsn[vc] - oldest_unacked(vc))) < AHEAD_MAX;
+  endfunction
+
+  function automatic int free_entry(input int p);
+    for (int e = 0; e < REPLAY_ENTRIES; e++) if (!data_used[p][e]) return e;
+    return NO_PATH;
+  endfunction
+
+  task automatic open_psn(input int p, input int home, input int entry);
+    logic [`TRO_PSN_W-1:0] x;
+    x = next_psn[p];
+    psn_open[p][x] = 1'b1;
+    psn_home[p][x] = home;
+    psn_entry[p][x] = entry;
+    psn_gen[p][x] = data_gen[home][entry];
+    data_current_path[home][entry] = p;
+    data_current_psn[home][entry] = x;
+    next_psn[p]++;
+  endtask
+
+  function automatic bit loss_matches(input loss_t loss, input int p, input header_t h,
+                                      input bit replay, input bit record_news);
+    if (loss.path != NO_PATH && loss.path != p) return 1'b0;
+    case (loss.kind)
+      LOSS_DATA:
+      return h.kind == `TRO_KIND_DATA && !replay && (loss.vc < 0 || loss.vc == int'(h.vc)) &&
+          (loss.bsn < 0 || loss.bsn == int'(h.bsn)) &&
+          (loss.psn < 0 || loss.psn == int'(h.psn));
+      LOSS_ACK_CARRIER: return h.kind == `TRO_KIND_DATA && record_news;
+      LOSS_LAST_DATA:
+      return h.kind == `TRO_KIND_DATA && !replay && request_queue.size() == 0 &&
+          response_queue.size() == 0 && !s_flit_valid;
+      LOSS_CONTROL: return h.kind == `TRO_KIND_CONTROL;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic build_block(input int p);
+    header_t h;
+    frame_t frame;
+    payload_t payload;
+    logic [`TRO_PAYLOAD_W-1:0] content;
+    logic [63:0] info;
+    int home;
+    int entry;
+    int oldest_age;
+    int age;
+    int vc;
+    bit replay;
+    bit data;
+    bit record_news;
+    int rx_path;
+    int damage;
+    loss_done_t done;
+
+    h = unpack_header('0);
+    replay = 1'b0;
+    data = 1'b0;
+    payload = '0;
+    h.epoch = epoch_tx[p];
+
+    if (usable(p) && psn_in_use(p) < WINDOW) begin
+      // Oldest marked entry whose target is this path
+      home = NO_PATH;
+      oldest_age = -1;
+      for (int hp = 0; hp < PATHS; hp++)
+      for (int e = 0; e < REPLAY_ENTRIES; e++)
+      if (data_used[hp][e] && data_marked[hp][e] && replay_target(hp, e) == p) begin
+        age = int'(`TRO_BSN_W'(next_bsn[data_vc[hp][e]] - data_bsn[hp][e]));
+        if (age > oldest_age) begin
+          oldest_age = age;
+          home = hp;
+          entry = e;
+        end
+      end
+      if (home != NO_PATH) begin
+        replay = 1'b1;
+        data = 1'b1;
+        data_marked[home][entry] = 1'b0;
+        h.psn = next_psn[p];
+        h.bsn = data_bsn[home][entry];
+        h.vc = data_vc[home][entry];
+        h.dest = data_dest[home][entry];
+        payload = data_payload[home][entry];
+        open_psn(p, home, entry);
+        replays_sent++;
+      end
+    end
+
+    if (!replay && usable(p) && new_flit_path[p] && psn_in_use(p) < WINDOW - 1) begin
+      entry = free_entry(p);
+      vc = may_send(1) ? 1 : may_send(0) ? 0 : -1;
+      if (entry != NO_PATH && vc >= 0) begin
+        new_flit_t flit;
+        flit = vc == 1 ? response_queue.pop_front() : request_queue.pop_front();
+        data = 1'b1;
+        data_used[p][entry] = 1'b1;
+        data_marked[p][entry] = 1'b0;
+        data_vc[p][entry] = vc[0];
+        data_bsn[p][entry] = next_bsn[vc];
+        data_dest[p][entry] = flit.dest;
+        data_payload[p][entry] = flit.payload;
+        h.psn = next_psn[p];
+        h.bsn = next_bsn[vc];
+        h.vc = vc[0];
+        h.dest = flit.dest;
+        payload = flit.payload;
+        open_psn(p, p, entry);
+        next_bsn[vc]++;
+        flits_sent[vc]++;
+      end
+    end
+
+    // Header and trailer
+    h.kind = data ? `TRO_KIND_DATA : `TRO_KIND_CONTROL;
+    if (!data) h.psn = next_psn[p];
+    pick_record(p, h);
+    record_news = h.ack_base != last_record_base[h.ack_path];
+    last_record_base[h.ack_path] = h.ack_base;
+    h.credit_vc = credit_toggle[p];
+    h.credit_count = credit_grant(int'(credit_toggle[p]));
+    credit_toggle[p] = !credit_toggle[p];
+    h.rx_health = '0;
+
+    if (data) begin
+      content = payload;
+    end else begin
+      content = '0;
+      for (int q = 0; q < POSITIONS; q++) begin
+        rx_path = path_of_position(q);
+        if (rx_path == NO_PATH || !rx_accepted[rx_path]) continue;
+        content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_VALID] = 1'b1;
+        content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_EPOCH] = rx_epoch[rx_path];
+        content[q*`TRO_CTL_RECORD_W+2+:`TRO_PSN_W] = rx_base[rx_path];
+        content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_NAK] = rx_nak[rx_path];
+        content[q*`TRO_CTL_RECORD_W+10+:WINDOW] = rx_map[rx_path];
+      end
+      info = '0;
+      info[`TRO_CTL_CREDIT_REQ] = credit_grant(0);
+      info[`TRO_CTL_CREDIT_RSP] = credit_grant(1);
+      info[`TRO_CTL_NEXT_PSN] = next_psn[p];
+      info[`TRO_CTL_BUNDLE] = `TRO_BUNDLE_ID_W'(bundle_cfg);
+      info[`TRO_CTL_POSITION] = `TRO_POSITION_W'(position_cfg[p]);
+      info[`TRO_CTL_RESTART_REQ] = mode[p] == MODE_RESTART && restart_req[p];
+      info[`TRO_CTL_RESTART_ACK] = rx_accepted[p] &&
+          (mode[p] == MODE_RESTART || partner_restart_on_path[p]);
+      info[`TRO_CTL_INIT_REQ] = requesting;
+      info[`TRO_CTL_INIT_ACK] = answering;
+      info[`TRO_CTL_EPOCH] = epoch_tx[p];
+      content[`TRO_CTL_INFO_LSB+:64] = info;
+      control_sent++;
+    end
+
+    frame = '0;
+    frame[`TRO_HDR_W-1:0] = pack_header(h);
+    frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W] = content;
+    frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W] = link_state_word(p);
+    frame = seal_frame(frame);
+
+    // Forced losses: line damage, or a clean code block with a bad CRC
+    damage = -1;
+    foreach (loss_requests[i]) begin
+      if (loss_matches(loss_requests[i], p, h, replay, record_news)) begin
+        damage = loss_requests[i].damage;
+        done.kind = loss_requests[i].kind;
+        done.path = p;
+        done.data = data;
+        done.replay = replay;
+        done.vc = int'(h.vc);
+        done.bsn = int'(h.bsn);
+        done.psn = int'(h.psn);
+        done.record_position = int'(h.ack_path);
+        done.record_base = int'(h.ack_base);
+        done.cycle = cycle;
+        losses_done.push_back(done);
+        loss_requests.delete(i);
+        break;
+      end
+    end
+    if (damage == DAMAGE_CRC) frame[`TRO_PAYLOAD_LSB] = !frame[`TRO_PAYLOAD_LSB];
+    tx_block[p] = encode(frame);
+    if (damage == DAMAGE_LINE)
+      for (int i = 0; i < BLOCK_W; i += 32) tx_block[p][i+:32] = tx_block[p][i+:32] ^ $urandom;
+    tx_block_valid[p] = 1'b1;
+  endtask
+
+  task automatic transmit(input int p, output logic valid, output logic [`TRO_BEAT_W-1:0] beat);
+    valid = 1'b0;
+    beat  = '0;
+    if (!path_enable[p]) return;
+
+    if (tx_presented[p] && m_tx_ready[p]) begin
+      if (tx_position[p] != 0) begin
+        tx_beat[p]++;
+        if (tx_beat[p] == `TRO_BLOCK_BEATS) begin
+          tx_beat[p] = 0;
+          tx_block_valid[p] = 1'b0;
+        end
+      end
+      tx_position[p] = (tx_position[p] + 1) % PERIOD;
+    end
+
+    if (tx_position[p] == 0) begin
+      beat = MARKER_BEAT;
+    end else begin
+      if (!tx_block_valid[p]) build_block(p);
+      beat = tx_block[p][tx_beat[p]*`TRO_BEAT_W+:`TRO_BEAT_W];
+    end
+    valid = 1'b1;
+  endtask
+
+  // Bench requests
+
+  task automatic request_loss(input int kind, input int path, input int vc, input int bsn,
+                              input int psn, input int damage);
+    loss_t loss;
+    loss.kind = kind;
+    loss.path = path;
+    loss.vc = vc;
+    loss.bsn = bsn;
+    loss.psn = psn;
+    loss.damage = damage;
+    loss_requests.push_back(loss);
+  endtask
+
+  task automatic force_restart(input int p);
+    if (mode[p] == MODE_UP) go_down(p);
+  endtask
+
+  function automatic bit bundle_up();
+    if (!running()) return 1'b0;
+    for (int p = 0; p < PATHS; p++) if (path_enable[p] && mode[p] != MODE_UP) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit idle();
+    if (request_queue.size() != 0 || response_queue.size() != 0 || deliver_queue.size() != 0)
+      return 1'b0;
+    for (int p = 0; p < PATHS; p++) begin
+      if (psn_in_use(p) != 0) return 1'b0;
+      for (int e = 0; e < REPLAY_ENTRIES; e++) if (data_used[p][e]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int entries_in_use();
+    int count;
+    count = 0;
+    for (int p = 0; p < PATHS; p++)
+    for (int e = 0; e < REPLAY_ENTRIES; e++) if (data_used[p][e]) count++;
+    return count;
+  endfunction
+
+  // Receive lanes per path
+
+  logic [PATHS-1:0] blk_valid;
+  logic [PATHS*BLOCK_W-1:0] blk_data;
+  logic [PATHS-1:0] rx_lock;
+  logic [PATHS-1:0] rx_lock_seen;
+
+  for (genvar p = 0; p < PATHS; p++) begin : g_rx
+    tro_partner_rx_lanes u_lanes (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .s_rx_valid (s_rx_valid[p]),
+        .s_rx_data  (s_rx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W]),
+        .m_blk_valid(blk_valid[p]),
+        .m_blk_data (blk_data[p*BLOCK_W+:BLOCK_W]),
+        .lock       (rx_lock[p])
+    );
+  end
+
+  // One cycle of the model: receive, merged ACK update, timers, link-state
+  // word, then transmit
+  always @(posedge clk) begin
+    logic valid;
+    logic [`TRO_BEAT_W-1:0] beat;
+    new_flit_t flit;
+    delivery_t out;
+
+    if (!rst_n) begin
+      reset_state();
+      rx_lock_seen = '0;
+      m_tx_valid <= '0;
+      m_tx_data <= '0;
+      s_flit_ready <= 1'b0;
+      m_deliver_valid <= 1'b0;
+    end else begin
+      cycle++;
+
+      if (s_flit_valid && s_flit_ready) begin
+        flit.payload = s_flit_payload;
+        flit.dest = s_flit_dest;
+        if (s_flit_vc) response_queue.push_back(flit);
+        else request_queue.push_back(flit);
+      end
+
+      // A variable bound keeps the simulator from copying the path loop
+      for (int p = 0; p < path_total; p++) begin
+        if (rx_lock_seen[p] && !rx_lock[p] && mode[p] == MODE_UP) begin
+          lock_losses++;
+          go_down(p);
+        end
+        rx_lock_seen[p] = rx_lock[p];
+        if (blk_valid[p]) receive_block(p, blk_data[p*BLOCK_W+:BLOCK_W]);
+      end
+      apply_records();
+      run_timers();
+      update_link_state();
+
+      for (int p = 0; p < path_total; p++) begin
+        transmit(p, valid, beat);
+        tx_presented[p] = valid;
+        m_tx_valid[p] <= valid;
+        m_tx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W] <= beat;
+      end
+
+      s_flit_ready <= request_queue.size() < SEND_QUEUE_LIMIT &&
+          response_queue.size() < SEND_QUEUE_LIMIT;
+
+      m_deliver_valid <= 1'b0;
+      if (deliver_queue.size() != 0) begin
+        out = deliver_queue.pop_front();
+        delivered++;
+        m_deliver_valid <= 1'b1;
+        m_deliver_vc <= out.vc;
+        m_deliver_dest <= out.dest;
+        m_deliver_bsn <= out.bsn;
+        m_deliver_payload <= out.payload;
+      end
+    end
+  end
+
+endmodule
