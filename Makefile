@@ -30,7 +30,7 @@ LISTS_headers := rtl/headers.f
 TOPS_headers := $(basename $(notdir $(filter rtl/%.v,$(file <rtl/headers.f))))
 
 # Units whose mutants run in CI, added when the unit's own tests pass
-MUTANT_UNITS := tro_common
+MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr
 
 # Simulators a bench runs in: the team simulator and Verilator
 SIMULATORS := sim verilator
@@ -43,7 +43,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants accuracy synth pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal accuracy synth pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -51,6 +51,7 @@ help:
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
+	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make pnr       layout at reduced sizes"
@@ -137,6 +138,23 @@ $(MODEL_TEST_RESULT): FORCE
 # Mutants
 mutants:
 	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)"
+
+# Formal proofs, one .sby file per cell in formal/, each with a prove task
+# (unbounded) and a cover task that shows the properties can be reached
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_TASKS := prove cover
+FORMAL_TIMEOUT ?= 900
+FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),$(BUILD)/formal/$(proof)_$(task).result))
+
+formal_task = $(lastword $(subst _, ,$(1)))
+formal_proof = $(patsubst %_$(call formal_task,$(1)),%,$(1))
+
+formal: $(FORMAL_RESULTS)
+	@$(PYTHON) scripts/summarize --label formal $(if $(FORMAL_PROOFS),,--missing "no proof in formal") $(FORMAL_RESULTS)
+
+$(BUILD)/formal/%.result: FORCE
+	@scripts/check --key formal:$* --out $@ --timeout $(FORMAL_TIMEOUT) -- \
+	  sby -f -d $(BUILD)/formal/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
 
 # Murphi models, outside CI
 MODELS := $(wildcard model/*.m)
