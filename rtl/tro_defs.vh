@@ -166,6 +166,7 @@
 `define TRO_SOFT_BETA_EIGHTHS    32'h8888_6532
 
 // Escalation tag
+`define TRO_CORRECTED_W          8
 `define TRO_ARRIVAL_W            4
 `define TRO_ESC_TAG_W            8
 `define TRO_SOFT_TAG_W           11

@@ -75,22 +75,22 @@ module tro_csr #(
 
     // Path counter events. CRC errors and stored flits come as counts of up
     // to two, one from the path's flit check and one from the soft decoders'.
-    input wire [  PATHS-1:0] ev_verdict,
-    input wire [PATHS*8-1:0] ev_corrected,
-    input wire [  PATHS-1:0] ev_escalate,
-    input wire [  PATHS-1:0] ev_overflow,
-    input wire [  PATHS-1:0] ev_soft_ok,
-    input wire [  PATHS-1:0] ev_soft_fail,
+    input wire [PATHS-1:0] ev_verdict,
+    input wire [PATHS*`TRO_CORRECTED_W-1:0] ev_corrected,
+    input wire [PATHS-1:0] ev_escalate,
+    input wire [PATHS-1:0] ev_overflow,
+    input wire [PATHS-1:0] ev_soft_ok,
+    input wire [PATHS-1:0] ev_soft_fail,
     input wire [PATHS*2-1:0] ev_crc_error,
-    input wire [  PATHS-1:0] ev_nak_sent,
-    input wire [  PATHS-1:0] ev_nak_received,
-    input wire [  PATHS-1:0] ev_replay,
-    input wire [  PATHS-1:0] ev_timeout,
-    input wire [  PATHS-1:0] ev_down,
-    input wire [  PATHS-1:0] ev_mismatch,
-    input wire [  PATHS-1:0] ev_power_timeout,
+    input wire [PATHS-1:0] ev_nak_sent,
+    input wire [PATHS-1:0] ev_nak_received,
+    input wire [PATHS-1:0] ev_replay,
+    input wire [PATHS-1:0] ev_timeout,
+    input wire [PATHS-1:0] ev_down,
+    input wire [PATHS-1:0] ev_mismatch,
+    input wire [PATHS-1:0] ev_power_timeout,
     input wire [PATHS*2-1:0] ev_flit_rx,
-    input wire [  PATHS-1:0] ev_flit_tx,
+    input wire [PATHS-1:0] ev_flit_tx,
 
     // Bundle counter events, each a count of events in the cycle
     input wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_duplicate,
@@ -160,7 +160,7 @@ module tro_csr #(
   localparam BUNDLE_CNT_COUNT = 5;
   localparam PATH_COUNTERS = PATHS * PATH_CNT_COUNT;
   localparam BUNDLE_COUNTERS = BUNDLES * BUNDLE_CNT_COUNT;
-  localparam STEP_W = 8;
+  localparam STEP_W = `TRO_CORRECTED_W;
   localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
 
   // Path counter numbers

@@ -41,7 +41,7 @@ module tro_path_manager #(
     input  wire [PATHS-1:0]                       lock,
     input  wire [PATHS-1:0]                       lock_lost,
     input  wire [PATHS-1:0]                       verdict_valid,
-    input  wire [PATHS*8-1:0]                     verdict_corrected,
+    input  wire [PATHS*`TRO_CORRECTED_W-1:0]      verdict_corrected,
     input  wire [PATHS-1:0]                       verdict_escalate,
     input  wire [PATHS-1:0]                       nak_event,
     input  wire [PATHS-1:0]                       timeout_event,

@@ -19,11 +19,11 @@ module tro_hard_decoder (
     output wire [`TRO_FRAME_BEAT_W-1:0] m_frame_data,
 
     // Block verdict
-    output wire                      m_verdict_valid,
-    output wire                      m_verdict_ok,
-    output wire                      m_verdict_escalate,
-    output wire [               7:0] m_verdict_corrected,
-    output wire [`TRO_ARRIVAL_W-1:0] m_verdict_arrival,
+    output wire                        m_verdict_valid,
+    output wire                        m_verdict_ok,
+    output wire                        m_verdict_escalate,
+    output wire [`TRO_CORRECTED_W-1:0] m_verdict_corrected,
+    output wire [  `TRO_ARRIVAL_W-1:0] m_verdict_arrival,
 
     // Escalation copy to the queue
     output wire                       m_esc_req,

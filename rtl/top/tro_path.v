@@ -28,7 +28,7 @@ module tro_path (
     output wire [`TRO_LANES-1:0]                  lane_lock,
     output wire                                   lock_lost,
     output wire                                   verdict_valid,
-    output wire [7:0]                             verdict_corrected,
+    output wire [`TRO_CORRECTED_W-1:0]            verdict_corrected,
     output wire                                   verdict_escalate,
 
     // Escalation copy to the queue
@@ -152,7 +152,7 @@ module tro_path (
     assign lane_lock = {`TRO_LANES{1'b0}};
     assign lock_lost = 1'b0;
     assign verdict_valid = 1'b0;
-    assign verdict_corrected = 8'd0;
+    assign verdict_corrected = {`TRO_CORRECTED_W{1'b0}};
     assign verdict_escalate = 1'b0;
     assign m_esc_req = 1'b0;
     assign m_esc_tag = {`TRO_ESC_TAG_W{1'b0}};
