@@ -40,6 +40,10 @@ Hard decoder
 
 Received shortened bits are replaced with zero before decoding. A correction that points at a shortened bit, and a double error, leave the word as it is. A block whose syndromes are all zero on arrival passes unaltered.
 
+Every valid and ready pair in this page follows the usual stream rule: once valid is high, it stays high and the data stays stable until ready is seen. The decoder offers one escalation at a time, in arrival order.
+
+The fixed latency is 18 cycles: frame beat b leaves 11 + b cycles after the cycle in which beat 7 arrived, and the verdict comes with frame beat 7. The bits-corrected count adds every correction of the four half-passes, so a bit corrected twice counts twice. A valid beat in the same cycle as ``s_blk_abort`` is dropped with the partial block.
+
 The soft hold keeps the raw beats (data in the low 512 bits, reliabilities above) of the last six blocks. Arrival writes are never delayed, and escalation copies use the free cycles. A copy whose slot is about to be overwritten ends with ``m_esc_abort``, and a request still waiting is withdrawn, each with an ``esc_drop`` pulse. A restart drops every block inside the decoder without a verdict or a drop pulse.
 
 Product-code encoder
