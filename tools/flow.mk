@@ -13,3 +13,8 @@ export SIM_RUN
 
 # Commands the flow needs on PATH
 FLOW_TOOLS := poppy gatesyn laypnr
+
+# Equivalence of one synthesized unit, and bench runs on netlists
+EQ_UNIT := $(CURDIR)/tools/eq_unit
+GLS_RUN := $(CURDIR)/tools/gls_run
+FLOW_TOOLS += eqcheck
