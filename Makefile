@@ -43,7 +43,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants formal accuracy synth pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal accuracy synth eq gls pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -54,6 +54,8 @@ help:
 	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
+	@echo "make eq        every synthesized unit proved equal to its RTL (outside CI)"
+	@echo "make gls       benches on the synthesized netlists, from X (outside CI)"
 	@echo "make pnr       layout at reduced sizes"
 
 OPEN_TOOLS := verilator slang $(PYTHON) g++ shuf timeout
@@ -185,6 +187,42 @@ synth: $(SYNTH_RESULTS)
 $(BUILD)/synth/%.result: FORCE
 	@SYN_INTENDED_LATCHES='$(SYN_LATCHES_$*)' scripts/check --key synth:$* --out $@ --timeout $(SYNTH_TIMEOUT) -- \
 	  $(SYNTH_UNIT) $(SYN_TOP_$*) $(BUILD)/synth/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
+
+# Equivalence of every synthesized unit with its RTL, outside CI
+EQ_TIMEOUT ?= 1800
+EQ_RESULTS := $(foreach unit,$(SYN_UNITS),$(BUILD)/eq/$(unit).result)
+EQ_TABLE := $(BUILD)/eq/table.tsv
+
+eq: $(EQ_RESULTS)
+	@printf 'unit\ttop\tcells\tresult\texit\tseconds\n' >$(EQ_TABLE)
+	@for unit in $(SYN_UNITS); do \
+	  if [ -s $(BUILD)/eq/$$unit/summary.tsv ]; then printf '%s\t' $$unit; cat $(BUILD)/eq/$$unit/summary.tsv; \
+	  else printf '%s\tno result\n' $$unit; fi; \
+	done >>$(EQ_TABLE)
+	@column -t -s "$$(printf '\t')" $(EQ_TABLE)
+	@$(PYTHON) scripts/summarize --label eq $(EQ_RESULTS)
+
+$(BUILD)/eq/%.result: FORCE
+	@scripts/check --key eq:$* --out $@ --timeout $(EQ_TIMEOUT) -- \
+	  $(EQ_UNIT) $(SYN_TOP_$*) $(BUILD)/eq/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
+
+# Benches on the synthesized netlists of their units, from X, outside CI.
+# Each run first synthesizes the units it needs again.
+include syn/gls.mk
+GLS_TIMEOUT ?= 1800
+GLS_RESULTS := $(foreach bench,$(GLS_BENCHES),$(foreach seed,$(call bench_seeds,$(bench)),$(BUILD)/gls/$(bench)/$(seed).result))
+gls_bench = $(word 1,$(subst /, ,$(1)))
+gls_seed = $(word 2,$(subst /, ,$(1)))
+gls_units = $(GLS_UNITS_$(call gls_bench,$(1)))
+
+gls: $(GLS_RESULTS)
+	@$(PYTHON) scripts/summarize --label gls $(GLS_RESULTS)
+
+$(BUILD)/gls/%.result: $$(foreach unit,$$(call gls_units,$$*),$(BUILD)/synth/$$(unit).result) FORCE
+	@scripts/check --key gls:$(call gls_bench,$*):$(call gls_seed,$*) --out $@ --timeout $(GLS_TIMEOUT) -- \
+	  $(GLS_RUN) --bench $(call gls_bench,$*) --seed $(call gls_seed,$*) --out $(BUILD)/gls/$* \
+	  $(foreach unit,$(call gls_units,$*),--netlist $(unit)=$(BUILD)/synth/$(unit)/netlist.v \
+	    --known "$(unit)=$(GLS_KNOWN_$(unit))" --fields "$(unit)=$(GLS_FIELDS_$(unit))")
 
 # Layout flow, not set up yet
 pnr:

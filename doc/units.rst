@@ -40,7 +40,7 @@ Hard decoder
 
 Received shortened bits are replaced with zero before decoding. A correction that points at a shortened bit, and a double error, leave the word as it is. A block whose syndromes are all zero on arrival passes unaltered.
 
-Every valid and ready pair in this page follows the usual stream rule: once valid is high, it stays high and the data stays stable until ready is seen. The decoder offers one escalation at a time, in arrival order.
+Every valid and ready pair in this page follows the usual stream rule: once valid is high, it stays high and the data stays stable until ready is seen. The fields of a transfer (beat numbers, counts, tags, arrival numbers) are defined only while its valid is high, and control outputs are known in every cycle after reset. The decoder offers one escalation at a time, in arrival order.
 
 The fixed latency is 18 cycles: frame beat b leaves 11 + b cycles after the cycle in which beat 7 arrived, and the verdict comes with frame beat 7. The bits-corrected count adds every correction of the four half-passes, so a bit corrected twice counts twice. A valid beat in the same cycle as ``s_blk_abort`` is dropped with the partial block.
 
