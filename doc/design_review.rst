@@ -8,11 +8,13 @@ they could show. Each fault below was fixed in the plan before any RTL was
 written. A second review of the fixed plan found six more cases (SR-1 to
 SR-6), which the interface specification settles.
 
-"Protocol model (messages)" and "protocol model (replay pipeline)" are the
-two small model-checking runs of the link protocol, the first on the messages
-between the two ends and the second cycle by cycle on the replay pipeline.
-Neither is built yet. The column names what will cover a case, and "not built
-yet" marks a case that no test or model covers today.
+"Protocol model (messages)" names the two Murphi models of the messages
+between the two ends, one on loss, replay, wrap, late soft results and
+initialization, the other on park, drain, wake, restart and path moves.
+"Protocol model (replay pipeline)" is the cycle-by-cycle model of the replay
+buffer. All three run in ``make model`` and hit a cover for each case they are
+named against. A bench name means a test of ``make test`` covers the case, and
+"not built yet" marks a case that no test or model covers today.
 
 First review
 ------------
@@ -37,7 +39,7 @@ First review
        that point at it. ACK, NAK and timeout act on data only with a
        matching generation. All events of one path in one cycle merge into
        one update.
-     - protocol model (replay pipeline)
+     - protocol model (replay pipeline), protocol model (messages)
    * - DR-2
      - A one-path bundle loses a flit, or its only alternate path is down.
        There is no other path to replay on and the bundle stops. When the
@@ -55,7 +57,7 @@ First review
      - Missed low-load target, stuck state
      - One leader end per bundle chooses the path. The follower agrees or
        stays up. An unagreed drain returns to ACTIVE after its limit.
-     - not built yet
+     - protocol model (messages)
    * - DR-4
      - A park and drained word goes through a soft decoder and arrives after
        the partner has already cancelled. Both sides look parked and the
@@ -100,7 +102,7 @@ First review
      - Fixed bundle position per path, changed only while the path is down
        with no block in soft decoding. The restart exchange checks bundle
        and position.
-     - not built yet
+     - protocol model (messages)
    * - DR-9
      - Control flits on every idle block time make a lone data flit wait up
        to 11 cycles, which puts the fast path at 53 cycles.
@@ -137,7 +139,8 @@ First review
      - Minor, corrupt soft decode caught by the CRC
      - A copy that cannot finish in time is abandoned and counted as an
        overflow, which is NAKed.
-     - not built yet
+     - ``hard_decoder`` bench (hold slot overwritten during a copy and
+       before an answer); the NAK side is not built yet
 
 Second review
 -------------
@@ -182,7 +185,8 @@ Second review
      - Every powered path sends blocks back to back, with control flits as
        fill, so the transmit valid drops only while the path is down or
        parked.
-     - not built yet
+     - ``datapath_loop`` bench on the receive side (skewed lanes on
+       continuous traffic); transmit fill is not built yet
    * - SR-5
      - One direction of a path is noisy. Only the receiving end sees it, and
        that end does not send into the noisy direction, so the sending end

@@ -876,7 +876,8 @@ partner's ``PSN_LOW`` (the wrap-aware maximum over the path's hard-decoded
 flits), a base and a 64-entry map of received PSNs.
 
 * A data flit whose epoch is the receive epoch marks its PSN received once the
-  flit store has stored or discarded it. A flit that the store drops as over
+  flit store has stored or discarded it. Its ``PSN_LOW`` is merged first, so
+  that its own PSN is already inside the window when it is marked. A flit that the store drops as over
   credit is not marked. A PSN outside the 64 entries from the base is not
   marked, and its flit is still offered to the flit store. This happens to a
   soft result whose flit the sender has already replayed elsewhere.
@@ -885,13 +886,22 @@ flits), a base and a 64-entry map of received PSNs.
 * The record of a path carries the receive epoch, the base, the map and the
   NAK bit. The NAK bit is set when a PSN newer than the base has been received,
   or the newest control flit on the path showed a next PSN newer than the base,
-  and no block of the path is pending.
+  and no block of the path is pending. A next PSN counts as newer only while
+  (next PSN - base) mod 128 lies from 1 to 64, because a full window with a
+  replay can put it exactly 64 ahead, and it stops counting once the base
+  reaches it.
+* The sender applies a record of its path only when the record's base lies
+  from its ``PSN_LOW`` to its next PSN, both included, and then takes as
+  acknowledged by the base only the PSNs from ``PSN_LOW`` up to the base. A
+  record outside that range is stale and is ignored.
 
 A block is pending from the cycle its residual check fails until link
 receive gets the soft flit check's result for it, or the escalation ends
 without one: the queue refused it, its copy was abandoned, or the soft
-decoder failed. A path never leaves DOWN while any of its blocks is pending,
-so a late result always carries an older epoch than the path's current one.
+decoder failed. A path never leaves DOWN while any of its blocks is pending.
+A path that is DOWN has no receive epoch, so a soft result that arrives for
+it marks nothing and its flit only goes to the flit store, as a result from
+an old epoch would.
 
 A header carries one record and one chunk of eight map bits. A control flit
 carries all four records with full maps. ACK records of any path can travel
@@ -940,10 +950,13 @@ going down.
      - Handled as a timeout, at once. The marks sit in the data entries, so
        they survive the path's restart.
    * - Several events in one cycle
-     - All ACK records for one path that arrive in one cycle, NAKs and the
-       timer expiry are merged into one update. An entry acknowledged in that
-       update is not replayed. A NAK and a timeout on one entry replay it
-       once.
+     - All ACK records for one path that arrive in one cycle, its NAKs, its
+       timer expiry and the path going DOWN are merged into one update. An
+       entry acknowledged in that update is freed and not marked. NAK,
+       timeout and DOWN on one entry mark it once.
+   * - Reuse
+     - A data entry freed in one cycle can be taken by a new flit from the
+       next cycle on.
    * - ``PSN_LOW``
      - The oldest open PSN entry of the path, or its next PSN when none is
        open. It moves on as entries close, which lets the receiver move its
@@ -961,7 +974,8 @@ current transmission is the only usable one, the replay goes out on it. When
 no path is usable, the entry waits. When the only other path is STANDBY, the
 replay goes out on the original path if it is usable, and the standby path is
 woken. A chosen path without a free PSN entry delays the replay until one
-frees.
+frees. A replay assigned to a path that goes DOWN in the same cycle is not
+sent, and its data entry stays marked for the next choice.
 
 Timeouts and received NAKs are counted on the path whose PSN entry timed out
 or was NAKed, and a replay on the path that sends it.
@@ -975,6 +989,13 @@ seen, the next BSN n and its oldest unacknowledged BSN u (the oldest BSN of
 the bundle and VC that still holds a data entry, or n when none does). It may
 send a new flit with BSN n only when n is older than G and (n - u) mod 1024
 is below 512. A new flit uses one credit, and a replay uses none.
+
+A count is merged into G only from a hard-decoded flit whose link-state word
+counter is newer than or equal to the newest applied one, checked before the
+word itself is applied, and never while the bundle is requesting. The
+control flit with ``INIT_ACK`` that ends requesting loads G with its count.
+A flit sent before the partner initialized the bundle thus cannot raise the
+fresh count.
 
 The receiving end grants a credit only against a free flit store slot. Each
 bundle and VC has a reservation of at least one slot, the remaining slots are
@@ -1066,12 +1087,18 @@ Link-state word and change counter
 Each end keeps one link-state word per bundle and sends it in all flits on
 the paths of the bundle, with the carrying path's ``PSN_LOW``. It bumps
 ``COUNTER`` by one whenever another field changes, and holds each value for
-at least 16 cycles, merging changes that come sooner. With that rule a word
+at least 16 cycles, merging changes that come sooner. Every field of the word,
+``RESTART`` and ``INIT`` included, keeps each value for those 16 cycles too. With that rule a word
 delayed by up to 112 cycles of skew between paths is still ordered correctly.
 
 The receiver keeps the newest counter it has applied for the bundle.
 
-* A word whose counter is newer is applied and its counter becomes the newest.
+* A word whose counter is newer than or equal to the newest is applied, and
+  its counter becomes the newest. An equal counter normally repeats the word
+  already applied, and applying it again changes nothing. A hard-decoded word
+  is at most 112 cycles old and 16 counter values take at least 256 cycles,
+  so an equal counter on a different word can only mean that the sender has
+  moved on by 16 values, and that word is the newer one.
 * A word with ``RESTART`` set for the position of the path that carried it, or
   with ``INIT`` set, is applied whatever its counter, and its counter becomes
   the newest. This lets one end be reset alone.
@@ -1103,7 +1130,8 @@ only.
    shows ``RESTART``.
 4. An end that has accepted the partner's request, has seen its
    ``RESTART_ACK``, and then receives a flit on the path with ``RESTART``
-   clear for that position, finishes. Its transmit state becomes UP and its
+   clear for that position, finishes. The flit that carries ``RESTART_ACK``
+   with ``RESTART`` already clear finishes it by itself. Its transmit state becomes UP and its
    first data flit uses PSN 0.
 
 A path that has finished and then receives, on that path, a link-state word
@@ -1130,7 +1158,8 @@ answering, or running when it is neither.
      - ``INIT`` is set in the bundle's link-state words and ``INIT_REQ`` in
        its control flits. Requesting ends when a control
        flit with ``INIT_ACK`` arrives on the bundle.
-   * - ``INIT`` arrives, not answering, no guard
+   * - ``INIT`` arrives, not answering, no guard, no block of the bundle
+       pending
      - The end initializes the bundle: it zeroes the BSNs, credits and
        reorder windows, discards and counts the flits it holds for the
        bundle (in the store, in the output queues and in the replay data
@@ -1138,7 +1167,8 @@ answering, or running when it is neither.
    * - Answering
      - ``INIT_ACK`` is set in the control flits of the bundle. Answering
        ends when a hard-decoded flit of the bundle arrives with ``INIT``
-       clear, and a guard of 1,024 cycles starts.
+       clear, and a guard of 1,024 cycles starts. Answering also ends,
+       without a guard, when every path of the bundle is DOWN.
    * - Guard
      - ``INIT`` words are ignored for the bundle. Words sent before the
        partner stopped requesting can still arrive on other paths, and must
@@ -1150,10 +1180,52 @@ answering, or running when it is neither.
        first and then taken as data.
 
 A partner that is really reset again keeps requesting until it is answered,
-so the guard only delays a genuine second initialization. After an end is
+so the guard only delays a genuine second initialization. An ``INIT`` that
+arrives while a block of the bundle is pending is ignored for the same
+reason, because the block's late soft result carries a BSN of the old
+numbering and would land in the fresh reorder window. A reset partner
+takes every path of the bundle DOWN, so ending answering there lets its new
+request be answered. After an end is
 reset alone, its paths restart and the partner's paths see ``RESTART`` and
 restart with them. The partner then initializes the bundle on the first
 ``INIT`` it receives.
+
+Timing rules
+~~~~~~~~~~~~
+
+The link protocol relies on a few orderings in time that no sequence number
+checks. Software must keep them when it changes the defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Rule
+     - Default
+     - What breaks otherwise
+   * - ``REPLAY_TIMEOUT`` exceeds the round trip plus the longest soft-decode
+       hold, about 1,100 cycles
+     - 1,200
+     - A flit in flight or in the partner's soft decoder is replayed, and its
+       pending NAK hold-back is bypassed
+   * - ``RESTART_HOLDOFF`` exceeds the longest flight of a flit on any path
+       of the bundle, about 240 cycles with skew, and the spread between
+       the times the paths of a bundle go DOWN when the partner is reset
+     - 1,024
+     - A restarted path meets a flit or word from before its DOWN, which the
+       one-bit epoch and the change counter cannot tell apart, or one path
+       restarts before the last one goes DOWN, so ``INIT_ACK`` is never
+       cleared
+   * - The longest soft-decode hold is shorter than the time the bundle
+       needs to send 512 BSNs, about 1,300 cycles on four paths
+     - n/a
+     - A late soft result is no longer classified as in the window or as an
+       old duplicate
+   * - A path whose replay timer keeps expiring goes DOWN, through
+       ``DOWN_TIMEOUTS`` or the health figure
+     - 4 timeouts
+     - Once the sender's PSNs run 64 or more ahead of the receiver's base,
+       the receive window never catches up and the path only times out
 
 Path states
 -----------
@@ -1379,12 +1451,10 @@ Where requests meet
 
    * - Meeting
      - Outcome
-   * - Several ACK records for one path, NAKs and its timer expiry in one
-       cycle
-     - One merged update. ACK wins over NAK and timeout on the same entry.
-       A data entry is replayed at most once per update.
-   * - NAK and timeout on one entry
-     - One replay
+   * - Several ACK records for one path, its NAKs, its timer expiry and the
+       path going DOWN in one cycle, or a NAK and a timeout on one entry
+     - One merged update, as the replay buffer rules give it (see `Replay
+       buffer`_)
    * - Commit and release of one slot
      - Release follows commit by one cycle, and the output may read the slot
        while its last beats are written. A freed slot can be given to a new

@@ -19,8 +19,8 @@ mid-traffic, with an access in the first cycle after reset.
 Status
 ------
 
-Two benches are being written: the hard decoder bench and the tests of the
-common cells. Nothing else exists yet. Every other line of this plan is
+The tests below exist and run in ``make test`` (benches on every seed in both
+simulators, and the model's pytest tests). Every other line of this plan is
 planned, and its status changes as the tests land.
 
 .. list-table::
@@ -30,18 +30,31 @@ planned, and its status changes as the tests land.
    * - Item
      - Status
      - Notes
-   * - Hard decoder bench
-     - being written
-     - First unit with its own bench
-   * - Common cells' tests
-     - being written
-     - FIFO, arbiter, CRC-32 step, RAM and clock-gate wrappers
-   * - Reference model
-     - planned
-     - Float and fixed-point soft decoders, link model, noise on fixed seeds
+   * - Hard decoder bench (``hard_decoder``)
+     - runs
+     - Directed and random blocks from the model, escalation handshake,
+       abort, restart, reset, random start state
+   * - Datapath loop bench (``datapath_loop``)
+     - runs
+     - Encoder into lane model into adapter and decoder, skew, gaps, noise,
+       lock loss in a block, lane slip, random start state
+   * - Common cells' benches (``common_*``)
+     - runs
+     - RAM wrappers, FIFO, arbiter, CRC-32 step, flit check, clock gate
+   * - Register bench (``csr``)
+     - runs
+     - Every register, refusals, interrupts, counters, resets, random start
+       state
+   * - Reference model tests
+     - runs
+     - Component code against galois, CRC against zlib, frame, channel,
+       vectors, link model start, soft decoders
+   * - Soft decoding accuracy
+     - runs outside CI
+     - ``make accuracy``, 10,000 blocks
    * - Protocol models
-     - planned
-     - Messages and replay pipeline, run outside CI
+     - runs outside CI
+     - ``make model``, messages and replay pipeline
    * - Other unit benches and top-level tests
      - planned
      -
@@ -49,8 +62,9 @@ planned, and its status changes as the tests land.
      - planned
      - Replay buffer and flit store at 4 entries
    * - Mutation table
-     - planned
-     - 30 one-line faults, half in control logic
+     - runs
+     - Rows of the common cells, adapter, encoder, hard decoder and register
+       block; the rest are drawn as their units pass their tests
 
 Reference model
 ---------------
@@ -200,7 +214,9 @@ Review cases
 ------------
 
 Each case of the design review gets a test that reproduces its failing case.
-Counterexamples from the protocol models become tests as well.
+Counterexamples from the protocol models become tests as well (PM-1 to
+PM-3). "Also covered by" names a protocol model only where that model hits
+a cover for the case.
 
 .. list-table::
    :header-rows: 1
@@ -213,7 +229,7 @@ Counterexamples from the protocol models become tests as well.
    * - DR-1
      - Replay buffer: two NAK records for one entry in one cycle, and a NAK
        with the timer expiry
-     - protocol model (replay pipeline)
+     - protocol model (replay pipeline), protocol model (messages)
      - planned
    * - DR-2
      - ``top_restart`` on a one-path bundle, and the last usable path going
@@ -222,7 +238,7 @@ Counterexamples from the protocol models become tests as well.
      - planned
    * - DR-3
      - ``top_low_load`` with both ends at low load
-     -
+     - protocol model (messages)
      - planned
    * - DR-4
      - ``top_low_load`` with a park word forced through the soft decoder
@@ -243,7 +259,7 @@ Counterexamples from the protocol models become tests as well.
    * - DR-8
      - Registers: bundle change refused while up, and ``top_errors`` with a
        mismatched position
-     -
+     - protocol model (messages)
      - planned
    * - DR-9
      - ``top_latency``
@@ -290,6 +306,26 @@ Counterexamples from the protocol models become tests as well.
      - planned
    * - SR-6
      - Link receive: later PSN while a block waits for a queue entry
+     - protocol model (messages)
+     - planned
+   * - PM-1
+     - ``top_reset``: one path of a bundle restarts, then one end is reset
+       alone. The partner's ``INIT_ACK`` from the first initialization must
+       be gone once every path is DOWN, and the new ``INIT`` is answered.
+     - protocol model (messages)
+     - planned
+   * - PM-2
+     - ``top_reset``: one end is reset alone while one of its flits waits in
+       the partner's soft decoder, and another path of the bundle restarts
+       first. The partner initializes only after the block's result, which
+       must not be stored in the fresh reorder window.
+     - protocol model (messages)
+     - planned
+   * - PM-3
+     - ``top_reset``: a control flit sent before the partner initialized
+       the bundle arrives after ``INIT_ACK`` on a skewed path. Its credit
+       count must not raise the fresh count, and no flit is sent beyond
+       credit.
      - protocol model (messages)
      - planned
 
