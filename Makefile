@@ -43,7 +43,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants formal accuracy synth eq gls pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal coverage accuracy synth eq gls pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -51,6 +51,7 @@ help:
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
+	@echo "make coverage  line and branch coverage of every bench and seed in Verilator (outside CI)"
 	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
@@ -158,8 +159,16 @@ $(BUILD)/formal/%.result: FORCE
 	@scripts/check --key formal:$* --out $@ --timeout $(FORMAL_TIMEOUT) -- \
 	  sby -f -d $(BUILD)/formal/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
 
-# Murphi models, outside CI
+# Line and branch coverage in Verilator over every bench and seed, outside CI
+coverage:
+	@scripts/coverage $(BUILD)/coverage
+
+# Murphi models, outside CI, with each model's rumur options. One thread
+# keeps the search breadth first, so a bound of N covers every trace of N rules.
 MODELS := $(wildcard model/*.m)
+export MODEL_OPTIONS_link_messages := --bound 16 --threads 1
+export MODEL_OPTIONS_link_power := --bound 16 --threads 1 --deadlock-detection stuck
+export MODEL_OPTIONS_replay_pipeline := --bound 26 --threads 1
 
 model:
 	@scripts/run_models $(BUILD)/model $(MODELS)

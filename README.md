@@ -46,6 +46,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Benches on the synthesized netlists, from X | pass, control outputs known after reset | hard decoder and loop benches, 6 of 6 runs | `make gls` |
 | Formal proofs of the FIFO and arbiter (order, no loss or duplication, bounded wait) | proved | 4 of 4 tasks, unbounded | `make formal` |
 | Mutants of the built units | killed or waived with a reason | 9 of 10 killed, 1 equivalent and waived | `make mutants` |
+| Line and branch coverage of the built RTL | 90% each | 100% of 754 lines and 304 branches, 18 exclusions with reasons | `make coverage` |
 | Fast-path latency, throughput, bad path, low load | see the requirements | not measured, the top does not carry traffic yet | |
 
 ## Building and testing
@@ -68,6 +69,7 @@ make lint test elab mutants
 | `make eq` | each synthesized unit proved equal to its RTL (outside CI) |
 | `make gls` | the datapath benches on the synthesized netlists, from X (outside CI) |
 | `make formal` | formal proofs of the FIFO and the arbiter, each with a cover task (outside CI) |
+| `make coverage` | line and branch coverage of the RTL in Verilator over every bench and seed, per file and in total, with the exclusions of `dv/coverage_exclusions` (outside CI) |
 | `make pnr` | not set up yet |
 
 Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
@@ -83,8 +85,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly: each lane's 24-word deskew buffer takes eight 128-word register-file macros (256 on the chip), and each soft hold bank takes eight 64-word macros.
 - Timing is judged by synthesis's layout estimate (`make synth`). Some margins are small (flit check 10 ps, encoder 13 ps, register block 36 ps), and the fast corner shows hold misses of 10 to 40 ps before clock tree synthesis and hold repair, on port-to-register paths, SRAM data pins and the clock gate's output.
-- Coverage is not yet a target of its own. Line and branch coverage of the datapath and common cells was measured once by hand (complete once elaboration-only functions and one unreachable default are excluded); `make coverage` does not exist yet.
+- Coverage (`make coverage`) runs outside CI. Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees) are not measured. The register bench's covergroup samples `int` enums, so Verilator gives each coverpoint 64 automatic bins over the whole range and most of them can never be hit; the bench's own cover counts are the real check until its bins are explicit. The loop bench prints the cover `slipped_block_ok` without requiring it, and it stays at zero.
 - Layout (`make pnr`) is not set up, so no routed netlist exists to prove or time. The clock gate's equivalence proof runs with the glitch rule off, so glitches on its output are not checked.
-- The protocol models run to a depth bound, not to exhaustion, and the bounded-progress property was removed under the bound (see the protocol models document).
-- The link-partner model does not yet implement park, drain, leader and follower, soft decoding, receive health, the power handshake or the bundle timeout. It also found open points in the specification (old and unknown epochs after a reset, the ACK record sent before any receive window exists, flits without a BSN at initialization, the PSN of a flit discarded while its bundle is not running), and one of its seeds fails on the rule for credit counts after an initialization (listed in `dv/known_failures`).
+- The protocol models run to a depth bound (16 rules for the two message models, 26 for the replay pipeline), not to exhaustion, and none of them checks bounded progress: unbounded runs did not finish in five minutes. The message models never lose or delay the partner's control flits and do not exempt `INIT` words from the counter comparison (see the protocol models document).
+- The link-partner model does not yet implement park, drain, leader and follower, soft decoding, receive health, the power handshake or the bundle timeout, nor the rule that `INIT_ACK` loads the credit count, so one of its seeds fails (listed in `dv/known_failures`). It also found points the specification still leaves open: an old epoch and a not yet accepted one look alike after a reset, the ACK record sent before any receive window exists, whether flits without a BSN are discarded at initialization, and whether the PSN of a flit discarded while its bundle is not running is marked.
 - `.ci/run` took 20.5 minutes on an 8-core machine against its ten-minute aim, mostly because the mutant run rebuilds each catching bench.
