@@ -27,7 +27,8 @@ The block does not carry traffic end to end yet. What is built and tested today:
 | Hard fast-path decoder with its soft hold and escalation port | `rtl/path/tro_hard_decoder.v`, `tro_hd_*.v` | `dv/tb/hard_decoder`, `dv/tb/datapath_loop` |
 | APB register block | `rtl/core/tro_csr*.v` | `dv/tb/csr` |
 | Reference model: component and product code checked by galois, CRC by zlib, frame layout, channel noise, float and bit-exact fixed-point soft decoders | `dv/model/` | `dv/model/tests` (pytest) |
-| Protocol models of the link messages and the replay pipeline | `model/` | `make model` |
+| Link-partner model, memory-traffic sources and delivery scoreboard, the far end of the top-level tests to come | `dv/bfm/` | `dv/tb/partner_loop` (two partners back to back) |
+| Protocol models of the link messages, path power and the replay pipeline | `model/` | `make model` |
 
 Link receive, link transmit, the replay buffer, the escalation queue, the soft decoders and their receive path, the flit store, the switch scheduler, the multipath scheduler and the path manager have their ports fixed and their outputs held inactive. `tro_path` and `tro_top` have their final ports but do not join the units yet. Until the soft decoders exist, the escalation queue refuses every escalation.
 
