@@ -178,6 +178,16 @@ model:
 accuracy:
 	@cd dv/model && $(PYTHON) -m tromodel.accuracy --blocks 10000 --seed 1
 
+# Table of the units' summary rows under a header, for synth and eq:
+# $(call unit_table,STEP,HEADER,TABLE)
+define unit_table
+@printf '$(2)\n' >$(3)
+@for unit in $(SYN_UNITS); do \
+  if [ -s $(BUILD)/$(1)/$$unit/summary.tsv ]; then printf '%s\t' $$unit; cat $(BUILD)/$(1)/$$unit/summary.tsv; \
+  else printf '%s\tno result\n' $$unit; fi; \
+done >>$(3)
+endef
+
 # Synthesis and timing, one run per unit of syn/synth.mk
 include syn/synth.mk
 SYNTH_TIMEOUT ?= 1800
@@ -185,11 +195,7 @@ SYNTH_RESULTS := $(foreach unit,$(SYN_UNITS),$(BUILD)/synth/$(unit).result)
 SYNTH_TABLE := $(BUILD)/synth/table.tsv
 
 synth: $(SYNTH_RESULTS)
-	@printf 'unit\ttop\tcells\tmacros\tarea_um2\twns_ps\tspeed_spare_ps\treport_wns_ps\treport_tns_ps\tunintended_latches\tbc_hold_wns_ps\tworst_report_path\n' >$(SYNTH_TABLE)
-	@for unit in $(SYN_UNITS); do \
-	  if [ -s $(BUILD)/synth/$$unit/summary.tsv ]; then printf '%s\t' $$unit; cat $(BUILD)/synth/$$unit/summary.tsv; \
-	  else printf '%s\tno result\n' $$unit; fi; \
-	done >>$(SYNTH_TABLE)
+	$(call unit_table,synth,unit\ttop\tcells\tmacros\tarea_um2\twns_ps\tspeed_spare_ps\treport_wns_ps\treport_tns_ps\tunintended_latches\tbc_hold_wns_ps\tworst_report_path,$(SYNTH_TABLE))
 	@awk -F'\t' '{ printf "%-17s %-17s %7s %6s %9s %7s %7s %8s %11s %7s %8s\n", $$1, $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10, $$11 }' $(SYNTH_TABLE)
 	@$(PYTHON) scripts/summarize --label synth $(SYNTH_RESULTS)
 
@@ -203,11 +209,7 @@ EQ_RESULTS := $(foreach unit,$(SYN_UNITS),$(BUILD)/eq/$(unit).result)
 EQ_TABLE := $(BUILD)/eq/table.tsv
 
 eq: $(EQ_RESULTS)
-	@printf 'unit\ttop\tcells\tresult\texit\tseconds\n' >$(EQ_TABLE)
-	@for unit in $(SYN_UNITS); do \
-	  if [ -s $(BUILD)/eq/$$unit/summary.tsv ]; then printf '%s\t' $$unit; cat $(BUILD)/eq/$$unit/summary.tsv; \
-	  else printf '%s\tno result\n' $$unit; fi; \
-	done >>$(EQ_TABLE)
+	$(call unit_table,eq,unit\ttop\tcells\tresult\texit\tseconds,$(EQ_TABLE))
 	@column -t -s "$$(printf '\t')" $(EQ_TABLE)
 	@$(PYTHON) scripts/summarize --label eq $(EQ_RESULTS)
 
