@@ -54,7 +54,8 @@ Product-code encoder
 Link layer and shared units
 ---------------------------
 
-The units below have their ports fixed in ``rtl/`` and are not built yet. Their outputs are held inactive, and ``tro_esc_queue`` refuses every escalation.
+The table lists the port groups of the link layer and the shared units. The
+sections after it fix what each group carries and when.
 
 .. list-table::
    :header-rows: 1
@@ -84,9 +85,86 @@ The units below have their ports fixed in ``rtl/`` and are not built yet. Their 
    * - ``tro_csr``
      - APB slave, configuration out, status and counter events in, ``irq``.
 
+Path control
+~~~~~~~~~~~~
+
+The path manager drives these signals for every path. All are registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``path_restart``
+     - High while the path is DOWN or STANDBY. The receive adapter, the hard decoder and link transmit hold their control state cleared. Link receive clears its window but keeps its pending blocks. The replay buffer keeps its data entries, their marks and its RAM port for other paths' replays.
+   * - ``path_down``
+     - High while the path is DOWN. In the first cycle of it the replay buffer handles every open PSN entry as a timeout, and it holds the PSN window empty after that.
+   * - ``tx_enable``
+     - The transmitter is on: the path is powered and neither DOWN nor STANDBY. Link transmit sends blocks back to back while it is high and drives ``m_frame_valid`` low otherwise.
+   * - ``tx_epoch``
+     - The path's transmit epoch, sent in every header and control flit.
+   * - ``rx_enable``, ``rx_epoch``
+     - ``rx_enable`` rises when the end accepts the partner's restart request, with ``rx_epoch`` the partner's new epoch, and falls with DOWN or STANDBY. While it is low no PSN is marked and no ACK record, credit or receive health is passed on.
+   * - ``bundle_running``
+     - The bundle of the path is running (neither requesting nor answering). In the cycle in which link receive offers the link-state word that ends answering, the manager already shows the bundle running, so that flit's data is kept.
+   * - ``path_flush``
+     - One-cycle pulse when the path's bundle is initialized or times out. The replay buffer frees every data entry of the path and drops every mark.
+
+The top derives ``path_flush`` of path p from ``bundle_init`` and ``bundle_flush`` of its bundle.
+
+Link receive
+~~~~~~~~~~~~
+
+A hard-decoded frame whose CRC passes and whose ``KIND`` is 0 or 1 is taken. Link receive streams the payload of every frame whose header shows a data flit into a flit store slot while the final pass runs, and holds two frames against the store's write wait. A frame that fails its checks, or turns out not to be a data flit, is committed with ``keep`` low. After the commit outcome it marks the PSN of a data flit whose epoch is ``rx_epoch``, while ``rx_enable`` is high and the outcome is not beyond credit. A data flit that arrives while ``bundle_running`` is low is committed with ``keep`` low and counted with ``stat_duplicate`` low and ``stat_beyond`` low.
+
+Each taken hard-decoded flit gives, in one cycle and from registers:
+
+* ``m_ls_valid`` with the link-state word (``PSN_LOW`` included) and ``m_ctl_valid`` with the control info slot (payload bits 512 to 1023) of a control flit, whatever its epoch,
+* with ``rx_enable`` high and the flit's epoch equal to ``rx_epoch``: ``m_ack_valid`` for the record in its header (one position), or for every record with ``REC_VALID`` in a control flit; ``m_credit_valid`` for the header's credit VC, or both VCs from a control flit; ``m_rx_health_valid`` with ``RX_HEALTH``.
+
+An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit map of PSNs base + i and a 64-bit mask of the map bits the flit carried: eight bits at 8 * ``ACK_CHUNK`` for a header, all 64 for a control flit. Bits outside the mask are zero. The credit counts and records are passed as they arrived. The path manager qualifies credits (``credit_take`` and ``credit_load``) in the same cycle, and the top gates them on their way to the switch.
+
+A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
+
+``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
+
+Link transmit and the replay buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer, and for a new flit only while ``room_new`` of its replay buffer is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``{free_entry, path}`` for a new flit, whose generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
+
+A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
+
+The replay buffer owns the path's data RAM. Copies are written in the cycle they arrive. A read for any path (``s_rd_*``) is granted with a one-cycle pulse, one at a time, and its six beats are returned in order in cycles in which no copy writes.
+
+``m_entry_ack_*`` and ``m_entry_mark_*`` carry the ACK and the replay mark of a PSN entry whose data entry belongs to another path, one each a cycle, to the path named in the reference. The owner frees an entry on an ACK event, and marks it on a mark event, only when the generation matches and, for a mark, when the entry is not already marked. An entry that is being read goes to no new flit until the read ends.
+
+A marked entry raises ``m_replay_req`` with its reference and descriptor, held until ``m_replay_grant``. The grant comes in the cycle a link transmit takes the replay. The entry is then in flight again and is not requested until it is marked again. ``m_free_valid`` pulses with the descriptor of every data entry freed by an ACK.
+
+``room_new`` is high when a data entry is free and at least two PSN entries are free. ``room_replay`` is high when a PSN entry is free. ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
+
+Multipath scheduler and switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. An offer may be withdrawn, and made again to another path, in a cycle in which its path is no longer usable. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new``.
+
+The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
+
+Flit store
+~~~~~~~~~~
+
+``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``. The switch drops its queues for output b on either pulse and zeroes its outgoing BSNs and credits for b on ``bundle_init``. ``bundle_usable`` of b is high when b has an enabled path.
+
+Soft decoding
+~~~~~~~~~~~~~
+
+The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
+
 Write and read ports of the flit store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, which comes with the slot. It then streams the six payload beats on consecutive cycles, one bank after another. When the flit check has finished it sends one commit, with ``keep`` low to free the slot or high with the bundle, VC, BSN and destination, and gets one outcome (stored, duplicate, beyond credit or old duplicate) with ``m_commit_done``. A reader raises ``m_rd_req`` with the slot, and after ``m_rd_grant`` receives six beats on consecutive cycles. The slot is freed and its credit returned once the read ends.
+A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse that comes with the slot on the shared ``s_wr_slot``. The store grants one writer a cycle. The writer then drives payload word k with ``m_wr_valid`` in cycle G + 1 + k, where G is the grant cycle, so the six words go to banks 0 to 5 on consecutive cycles. When the flit check has finished it raises ``m_commit_valid`` with ``keep`` low to free the slot, or high with the bundle, VC, BSN and destination, and holds it until ``m_commit_done``. The store takes one commit a cycle and gives its outcome (stored, duplicate, beyond credit or old duplicate) on the shared outcome bus with ``m_commit_done``. A commit may come before the last word is written.
+
+A reader raises ``m_rd_req`` with the slot and holds it until ``m_rd_grant``, a one-cycle pulse. Payload word k then arrives with ``m_rd_valid`` in cycle G + 2 + k on the reader's own data bus, with no backpressure. The slot is freed and its credit returned once the read ends.
 
 Payload word k of a slot holds frame bits 64 + 512k upward, so link receive can emit word k with frame beat k + 1 and write while the final decoder pass is still running.

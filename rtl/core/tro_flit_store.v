@@ -34,7 +34,7 @@ module tro_flit_store #(
     input  wire [PATHS*`TRO_SLOT_ID_W-1:0]       s_rd_slot,
     output wire [PATHS-1:0]                      s_rd_grant,
     output wire [PATHS-1:0]                      s_rd_valid,
-    output wire [`TRO_BEAT_W-1:0]                s_rd_data,
+    output wire [PATHS*`TRO_BEAT_W-1:0]          s_rd_data,
 
     // In-order release to the switch
     output wire                                  m_rel_valid,
@@ -59,7 +59,7 @@ module tro_flit_store #(
     assign s_commit_outcome = {`TRO_OUTCOME_W{1'b0}};
     assign s_rd_grant = {PATHS{1'b0}};
     assign s_rd_valid = {PATHS{1'b0}};
-    assign s_rd_data = {`TRO_BEAT_W{1'b0}};
+    assign s_rd_data = {(PATHS * `TRO_BEAT_W) {1'b0}};
     assign m_rel_valid = 1'b0;
     assign m_rel = {`TRO_RELEASE_W{1'b0}};
     assign credit_count = {(BUNDLES * `TRO_VCS * `TRO_CREDIT_W) {1'b0}};

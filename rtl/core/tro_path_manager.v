@@ -74,7 +74,10 @@ module tro_path_manager #(
     output wire [PATHS-1:0]                       path_down,
     output wire [PATHS-1:0]                       tx_enable,
     output wire [PATHS-1:0]                       tx_epoch,
+    output wire [PATHS-1:0]                       rx_enable,
     output wire [PATHS-1:0]                       rx_epoch,
+    output wire [PATHS-1:0]                       credit_take,
+    output wire [PATHS-1:0]                       credit_load,
     output wire [PATHS-1:0]                       slice_clock_enable,
 
     // Content sent to the partner
@@ -98,6 +101,7 @@ module tro_path_manager #(
     output wire [BUNDLES-1:0]                     bundle_requesting,
     output wire [BUNDLES-1:0]                     bundle_answering,
     output wire [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0]  bundle_load,
+    output wire [BUNDLES-1:0]                     bundle_running,
     output wire [BUNDLES-1:0]                     bundle_init,
     output wire [BUNDLES-1:0]                     bundle_flush,
 
@@ -117,7 +121,10 @@ module tro_path_manager #(
     assign path_down = {PATHS{1'b0}};
     assign tx_enable = {PATHS{1'b0}};
     assign tx_epoch = {PATHS{1'b0}};
+    assign rx_enable = {PATHS{1'b0}};
     assign rx_epoch = {PATHS{1'b0}};
+    assign credit_take = {PATHS{1'b0}};
+    assign credit_load = {PATHS{1'b0}};
     assign slice_clock_enable = {PATHS{1'b0}};
     assign ls_word_out = {(PATHS * `TRO_LINK_STATE_W) {1'b0}};
     assign rx_health_out = {(PATHS * `TRO_POSITIONS) {1'b0}};
@@ -135,6 +142,7 @@ module tro_path_manager #(
     assign bundle_requesting = {BUNDLES{1'b0}};
     assign bundle_answering = {BUNDLES{1'b0}};
     assign bundle_load = {(BUNDLES * (`TRO_SLOT_ID_W + 1)) {1'b0}};
+    assign bundle_running = {BUNDLES{1'b0}};
     assign bundle_init = {BUNDLES{1'b0}};
     assign bundle_flush = {BUNDLES{1'b0}};
     assign ev_power_timeout = {PATHS{1'b0}};

@@ -33,6 +33,8 @@ module tro_soft_rx #(
     output wire [PATHS-1:0]                      event_valid,
     output wire [`TRO_SOFT_EVENT_W-1:0]          event_data,
 
+    output wire [PATHS-1:0]                      stat_crc_error,
+    output wire [PATHS-1:0]                      stat_flit_rx,
     output wire [PATHS-1:0]                      stat_soft_ok,
     output wire [PATHS-1:0]                      stat_soft_fail
 );
@@ -48,6 +50,8 @@ module tro_soft_rx #(
     assign m_commit_desc = {`TRO_COMMIT_W{1'b0}};
     assign event_valid = {PATHS{1'b0}};
     assign event_data = {`TRO_SOFT_EVENT_W{1'b0}};
+    assign stat_crc_error = {PATHS{1'b0}};
+    assign stat_flit_rx = {PATHS{1'b0}};
     assign stat_soft_ok = {PATHS{1'b0}};
     assign stat_soft_fail = {PATHS{1'b0}};
 

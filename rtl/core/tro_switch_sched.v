@@ -18,6 +18,7 @@ module tro_switch_sched #(
     // Downstream credits seen by each path's link receive
     input  wire [PATHS*`TRO_VCS-1:0]             credit_valid,
     input  wire [PATHS*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count,
+    input  wire [PATHS-1:0]                      credit_load,
 
     // Freed replay data entries, for the 512 limit
     input  wire [PATHS-1:0]                      free_valid,

@@ -8,7 +8,9 @@ module tro_link_rx (
     // Configuration and path state
     input  wire [`TRO_BUNDLE_ID_W-1:0]        cfg_bundle,
     input  wire [`TRO_POSITION_W-1:0]         cfg_position,
+    input  wire                               rx_enable,
     input  wire                               rx_epoch,
+    input  wire                               bundle_running,
 
     // Corrected frame and verdict from the hard decoder
     input  wire                               s_frame_valid,

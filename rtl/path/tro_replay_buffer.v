@@ -9,6 +9,7 @@ module tro_replay_buffer #(
     input  wire                                   restart,
     input  wire [`TRO_PATH_ID_W-1:0]              path_id,
     input  wire                                   path_down,
+    input  wire                                   flush,
     input  wire                                   tx_epoch,
     input  wire [15:0]                            cfg_timer_limit,
 

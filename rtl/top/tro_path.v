@@ -21,7 +21,10 @@ module tro_path (
     input  wire                                   path_down,
     input  wire                                   tx_enable,
     input  wire                                   tx_epoch,
+    input  wire                                   rx_enable,
     input  wire                                   rx_epoch,
+    input  wire                                   bundle_running,
+    input  wire                                   path_flush,
 
     // Receive status
     output wire                                   lock,
