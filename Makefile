@@ -18,16 +18,19 @@ MUTANT_TIMEOUT ?= 600
 
 # Shipped builds: the file lists each reads and the tops it is linted and
 # elaborated with. Every common cell is a top of its own.
-BUILDS := common path csr headers
+BUILDS := common path csr link core top
 LISTS_common := rtl/common.f
 TOPS_common = $(basename $(notdir $(wildcard rtl/common/tro_*.v)))
 LISTS_path := rtl/common.f rtl/path.f
 TOPS_path := tro_rx_adapter tro_pc_encoder tro_hard_decoder
 LISTS_csr := rtl/csr.f
 TOPS_csr := tro_csr
-# Units with fixed ports that are not built yet
-LISTS_headers := rtl/headers.f
-TOPS_headers := $(basename $(notdir $(filter rtl/%.v,$(file <rtl/headers.f))))
+LISTS_link := rtl/common.f rtl/link.f
+TOPS_link := tro_link_rx tro_link_tx tro_replay_buffer
+LISTS_core := rtl/common.f rtl/core.f
+TOPS_core := tro_esc_queue tro_soft_decoder tro_soft_rx tro_flit_store tro_switch_sched tro_multipath_sched tro_path_manager
+LISTS_top := rtl/top.f
+TOPS_top := tro_top
 
 # Units whose mutants run in CI, added when the unit's own tests pass
 MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr

@@ -126,7 +126,7 @@ An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit
 
 A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
 
-``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
+``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` follows ``rx_enable``, and link transmit sends a position's record only while it is set. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -186,7 +186,8 @@
 `define TRO_WIN_NAK              8
 `define TRO_WIN_MAP              72:9
 `define TRO_WIN_CHANGED          73
-`define TRO_WIN_W                74
+`define TRO_WIN_VALID            74
+`define TRO_WIN_W                75
 
 // Flit descriptor from the switch to a path transmitter
 `define TRO_DESC_SLOT            8:0

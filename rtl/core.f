@@ -1,7 +1,4 @@
 +incdir+rtl
-rtl/path/tro_link_rx.v
-rtl/path/tro_link_tx.v
-rtl/path/tro_replay_buffer.v
 rtl/core/tro_esc_queue.v
 rtl/core/tro_soft_decoder.v
 rtl/core/tro_soft_rx.v
@@ -9,5 +6,3 @@ rtl/core/tro_flit_store.v
 rtl/core/tro_switch_sched.v
 rtl/core/tro_multipath_sched.v
 rtl/core/tro_path_manager.v
-rtl/top/tro_path.v
-rtl/top/tro_top.v

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/path/tro_link_rx.v
+rtl/path/tro_link_tx.v
+rtl/path/tro_replay_buffer.v
