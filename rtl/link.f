@@ -2,3 +2,4 @@
 rtl/path/tro_link_rx.v
 rtl/path/tro_link_tx.v
 rtl/path/tro_replay_buffer.v
+rtl/path/tro_lrx_window.v
