@@ -6,3 +6,7 @@ rtl/core/tro_flit_store.v
 rtl/core/tro_switch_sched.v
 rtl/core/tro_multipath_sched.v
 rtl/core/tro_path_manager.v
+rtl/core/tro_fs_banks.v
+rtl/core/tro_fs_count.v
+rtl/core/tro_fs_credit.v
+rtl/core/tro_fs_reorder.v

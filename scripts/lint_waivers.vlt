@@ -25,8 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_decoder.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_decoder.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_rx.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_rx.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_flit_store.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_flit_store.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_switch_sched.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_switch_sched.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_multipath_sched.v"

@@ -1,45 +1,52 @@
 `include "tro_defs.vh"
 
+// Shared flit store: 512 payload slots in two groups of six banks, reorder
+// windows per input bundle and VC, credits and the in-order release to the
+// switch. Writers and readers stream six words through a group, and each
+// group starts at most one transfer a cycle, a write before a read. A slot
+// moves from free through written, held in its window, released and read back
+// to free, and every move is made in one per-slot state table in flops.
 module tro_flit_store #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES,
     parameter SLOTS   = `TRO_STORE_SLOTS,
-    parameter WRITERS = `TRO_PATHS + 1
+    parameter WRITERS = `TRO_PATHS + 1,
+    parameter WINDOW  = `TRO_BSN_WINDOW
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Configuration
-    input  wire [BUNDLES*`TRO_VCS*`TRO_SLOT_ID_W-1:0] cfg_reserve,
-    input  wire [`TRO_NODES*(`TRO_BUNDLE_ID_W+1)-1:0] cfg_route,
-    input  wire [BUNDLES-1:0]                    bundle_usable,
-    input  wire [BUNDLES-1:0]                    bundle_init,
-    input  wire [BUNDLES-1:0]                    bundle_flush,
+    input wire [BUNDLES*`TRO_VCS*`TRO_SLOT_ID_W-1:0] cfg_reserve,
+    input wire [`TRO_NODES*(`TRO_BUNDLE_ID_W+1)-1:0] cfg_route,
+    input wire [                        BUNDLES-1:0] bundle_usable,
+    input wire [                        BUNDLES-1:0] bundle_init,
+    input wire [                        BUNDLES-1:0] bundle_flush,
 
     // Writers: eight paths and the soft decoders' receive
-    input  wire [WRITERS-1:0]                    s_wr_req,
-    output wire [WRITERS-1:0]                    s_wr_grant,
-    output wire [`TRO_SLOT_ID_W-1:0]             s_wr_slot,
-    input  wire [WRITERS-1:0]                    s_wr_valid,
-    input  wire [WRITERS*`TRO_BEAT_W-1:0]        s_wr_data,
-    input  wire [WRITERS-1:0]                    s_commit_valid,
-    input  wire [WRITERS-1:0]                    s_commit_keep,
-    input  wire [WRITERS*`TRO_SLOT_ID_W-1:0]     s_commit_slot,
-    input  wire [WRITERS*`TRO_COMMIT_W-1:0]      s_commit_desc,
-    output wire [WRITERS-1:0]                    s_commit_done,
-    output wire [`TRO_OUTCOME_W-1:0]             s_commit_outcome,
+    input  wire [               WRITERS-1:0] s_wr_req,
+    output wire [               WRITERS-1:0] s_wr_grant,
+    output wire [        `TRO_SLOT_ID_W-1:0] s_wr_slot,
+    input  wire [               WRITERS-1:0] s_wr_valid,
+    input  wire [   WRITERS*`TRO_BEAT_W-1:0] s_wr_data,
+    input  wire [               WRITERS-1:0] s_commit_valid,
+    input  wire [               WRITERS-1:0] s_commit_keep,
+    input  wire [WRITERS*`TRO_SLOT_ID_W-1:0] s_commit_slot,
+    input  wire [ WRITERS*`TRO_COMMIT_W-1:0] s_commit_desc,
+    output wire [               WRITERS-1:0] s_commit_done,
+    output wire [        `TRO_OUTCOME_W-1:0] s_commit_outcome,
 
     // Readers: the paths' link transmit
-    input  wire [PATHS-1:0]                      s_rd_req,
-    input  wire [PATHS*`TRO_SLOT_ID_W-1:0]       s_rd_slot,
-    output wire [PATHS-1:0]                      s_rd_grant,
-    output wire [PATHS-1:0]                      s_rd_valid,
-    output wire [PATHS*`TRO_BEAT_W-1:0]          s_rd_data,
+    input  wire [               PATHS-1:0] s_rd_req,
+    input  wire [PATHS*`TRO_SLOT_ID_W-1:0] s_rd_slot,
+    output wire [               PATHS-1:0] s_rd_grant,
+    output wire [               PATHS-1:0] s_rd_valid,
+    output wire [   PATHS*`TRO_BEAT_W-1:0] s_rd_data,
 
     // In-order release to the switch
-    output wire                                  m_rel_valid,
-    input  wire                                  m_rel_ready,
-    output wire [`TRO_RELEASE_W-1:0]                 m_rel,
+    output wire                      m_rel_valid,
+    input  wire                      m_rel_ready,
+    output wire [`TRO_RELEASE_W-1:0] m_rel,
 
     // Cumulative credits granted per input bundle and VC
     output wire [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count,
@@ -52,21 +59,619 @@ module tro_flit_store #(
     output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_init_discard
 );
 
-    // Interface only: outputs held inactive until the unit is built
-    assign s_wr_grant = {WRITERS{1'b0}};
-    assign s_wr_slot = {`TRO_SLOT_ID_W{1'b0}};
-    assign s_commit_done = {WRITERS{1'b0}};
-    assign s_commit_outcome = {`TRO_OUTCOME_W{1'b0}};
-    assign s_rd_grant = {PATHS{1'b0}};
-    assign s_rd_valid = {PATHS{1'b0}};
-    assign s_rd_data = {(PATHS * `TRO_BEAT_W) {1'b0}};
-    assign m_rel_valid = 1'b0;
-    assign m_rel = {`TRO_RELEASE_W{1'b0}};
-    assign credit_count = {(BUNDLES * `TRO_VCS * `TRO_CREDIT_W) {1'b0}};
-    assign ev_duplicate = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
-    assign ev_over_credit = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
-    assign ev_unrouted = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
-    assign ev_timeout_discard = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
-    assign ev_init_discard = {(BUNDLES * `TRO_EVENT_AMOUNT_W) {1'b0}};
+  function integer clog2;
+    input integer value;
+    integer rest;
+    begin
+      clog2 = 0;
+      for (rest = value - 1; rest > 0; rest = rest >> 1) clog2 = clog2 + 1;
+    end
+  endfunction
+
+  localparam VCS = `TRO_VCS;
+  localparam STREAMS = BUNDLES * VCS;
+  localparam GROUPS = 2;
+  localparam GROUP_SLOTS = SLOTS / GROUPS;
+  localparam ADDR_W = clog2(GROUP_SLOTS);
+  localparam AGENT_W = 4;
+  localparam SLOT_W = `TRO_SLOT_ID_W;
+  localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
+  localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
+  localparam RET_W = 3;
+  localparam BUSY_W = 3;
+  localparam [BUSY_W-1:0] READ_GAP = `TRO_STORE_BEATS - 1;
+
+  // Slot states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] SLOT_FREE = 3'd0;
+  localparam [STATE_W-1:0] SLOT_WRITING = 3'd1;
+  localparam [STATE_W-1:0] SLOT_HELD = 3'd2;
+  localparam [STATE_W-1:0] SLOT_RELEASED = 3'd3;
+  localparam [STATE_W-1:0] SLOT_READING = 3'd4;
+  localparam [STATE_W-1:0] SLOT_DISCARDED = 3'd5;
+
+  // Slot table
+  reg [SLOTS*STATE_W-1:0] state_reg;
+  reg [SLOTS*BUNDLE_W-1:0] in_bundle_reg;
+  reg [SLOTS-1:0] vc_reg;
+  reg [SLOTS-1:0] credit_reg;
+  reg [SLOTS*BUNDLE_W-1:0] out_bundle_reg;
+  reg [SLOTS-1:0] init_kind_reg;
+
+  integer slot_index;
+  integer group_index;
+  integer path_index;
+  integer writer_index;
+  integer bundle_index;
+  integer stream_index;
+
+  // Free slot candidate per group
+  reg [GROUPS-1:0] candidate_valid_reg;
+  reg [GROUPS*ADDR_W-1:0] candidate_addr_reg;
+  reg [GROUPS*GROUP_SLOTS-1:0] free_bits;
+  wire [GROUPS*GROUP_SLOTS-1:0] free_first;
+  reg [GROUPS*ADDR_W-1:0] free_first_addr;
+  wire [GROUPS-1:0] candidate_taken;
+
+  always @(*) begin
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      for (slot_index = 0; slot_index < GROUP_SLOTS; slot_index = slot_index + 1) begin
+        free_bits[group_index*GROUP_SLOTS+slot_index] =
+            (state_reg[(slot_index*GROUPS+group_index)*STATE_W+:STATE_W] == SLOT_FREE) &&
+            !(candidate_valid_reg[group_index] &&
+              (candidate_addr_reg[group_index*ADDR_W+:ADDR_W] == slot_index[ADDR_W-1:0]));
+      end
+    end
+  end
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_first_free
+      wire [GROUP_SLOTS-1:0] bits = free_bits[group*GROUP_SLOTS+:GROUP_SLOTS];
+      assign free_first[group*GROUP_SLOTS+:GROUP_SLOTS] = bits & (~bits + 1'b1);
+    end
+  endgenerate
+
+  always @(*) begin
+    free_first_addr = {(GROUPS * ADDR_W) {1'b0}};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      for (slot_index = 0; slot_index < GROUP_SLOTS; slot_index = slot_index + 1) begin
+        if (free_first[group_index*GROUP_SLOTS+slot_index]) begin
+          free_first_addr[group_index*ADDR_W+:ADDR_W] =
+              free_first_addr[group_index*ADDR_W+:ADDR_W] | slot_index[ADDR_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_valid_reg <= {GROUPS{1'b0}};
+      candidate_addr_reg  <= {(GROUPS * ADDR_W) {1'b0}};
+    end else begin
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+        if (!candidate_valid_reg[group_index] || candidate_taken[group_index]) begin
+          candidate_valid_reg[group_index] <= |free_bits[group_index*GROUP_SLOTS+:GROUP_SLOTS];
+          candidate_addr_reg[group_index*ADDR_W+:ADDR_W] <=
+              free_first_addr[group_index*ADDR_W+:ADDR_W];
+        end
+      end
+    end
+  end
+
+  // Write grants, one a cycle, alternating between the groups
+  reg [WRITERS-1:0] wr_grant_reg;
+  reg [SLOT_W-1:0] wr_slot_reg;
+  reg last_group_reg;
+
+  wire [WRITERS-1:0] write_request = s_wr_req & ~wr_grant_reg;
+  wire [WRITERS-1:0] write_choice;
+  wire write_go = (|write_request) && (|candidate_valid_reg);
+  wire write_group = (&candidate_valid_reg) ? !last_group_reg : candidate_valid_reg[1];
+  wire [ADDR_W-1:0] write_addr = candidate_addr_reg[write_group*ADDR_W+:ADDR_W];
+  wire [SLOT_W-1:0] write_slot;
+  reg [AGENT_W-1:0] write_agent;
+
+  generate
+    if (SLOT_W > ADDR_W + 1) begin : g_write_slot_pad
+      assign write_slot = {{(SLOT_W - ADDR_W - 1) {1'b0}}, write_addr, write_group};
+    end else begin : g_write_slot_full
+      assign write_slot = {write_addr, write_group};
+    end
+  endgenerate
+
+  tro_rr_arbiter #(
+      .N(WRITERS)
+  ) u_write_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (write_request),
+      .advance(write_go),
+      .grant  (write_choice)
+  );
+
+  always @(*) begin
+    write_agent = {AGENT_W{1'b0}};
+    for (writer_index = 0; writer_index < WRITERS; writer_index = writer_index + 1) begin
+      if (write_choice[writer_index]) write_agent = write_agent | writer_index[AGENT_W-1:0];
+    end
+  end
+
+  assign candidate_taken[0] = write_go && !write_group;
+  assign candidate_taken[1] = write_go && write_group;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_grant_reg <= {WRITERS{1'b0}};
+      wr_slot_reg <= {SLOT_W{1'b0}};
+      last_group_reg <= 1'b0;
+    end else begin
+      wr_grant_reg <= write_go ? write_choice : {WRITERS{1'b0}};
+      if (write_go) begin
+        wr_slot_reg <= write_slot;
+        last_group_reg <= write_group;
+      end
+    end
+  end
+
+  assign s_wr_grant = wr_grant_reg;
+  assign s_wr_slot  = wr_slot_reg;
+
+  // Initialization and timeout pulses, taken one bundle at a time
+  reg [BUNDLES-1:0] pending_init_reg;
+  reg [BUNDLES-1:0] pending_flush_reg;
+  reg commit_valid_reg;
+  reg [BUNDLE_W-1:0] pulse_bundle;
+  reg pulse_init;
+
+  wire pending = (|pending_init_reg) || (|pending_flush_reg);
+  wire pulse_go = pending && !commit_valid_reg;
+
+  always @(*) begin
+    pulse_bundle = {BUNDLE_W{1'b0}};
+    pulse_init   = |pending_init_reg;
+    for (bundle_index = BUNDLES - 1; bundle_index >= 0; bundle_index = bundle_index - 1) begin
+      if (pulse_init ? pending_init_reg[bundle_index] : pending_flush_reg[bundle_index]) begin
+        pulse_bundle = bundle_index[BUNDLE_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_init_reg  <= {BUNDLES{1'b0}};
+      pending_flush_reg <= {BUNDLES{1'b0}};
+    end else begin
+      for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
+        pending_init_reg[bundle_index] <= bundle_init[bundle_index] ||
+            (pending_init_reg[bundle_index] &&
+             !(pulse_go && pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
+        pending_flush_reg[bundle_index] <= bundle_flush[bundle_index] ||
+            (pending_flush_reg[bundle_index] &&
+             !(pulse_go && !pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
+      end
+    end
+  end
+
+  // Read grants, one a group and cycle where no write starts
+  reg [PATHS-1:0] rd_grant_reg;
+  reg [PATHS*BUSY_W-1:0] busy_reg;
+  reg [GROUPS*PATHS-1:0] read_request;
+  wire [GROUPS*PATHS-1:0] read_choice;
+  reg [GROUPS-1:0] read_go;
+  reg [GROUPS*AGENT_W-1:0] read_agent;
+  reg [GROUPS*SLOT_W-1:0] read_slot;
+
+  always @(*) begin
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
+        read_request[group_index*PATHS+path_index] = s_rd_req[path_index] &&
+            (busy_reg[path_index*BUSY_W+:BUSY_W] == {BUSY_W{1'b0}}) &&
+            !rd_grant_reg[path_index] &&
+            (s_rd_slot[path_index*SLOT_W] == group_index[0]);
+      end
+    end
+  end
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_read_arbiter
+      tro_rr_arbiter #(
+          .N(PATHS)
+      ) u_read_arbiter (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (read_request[group*PATHS+:PATHS]),
+          .advance(read_go[group]),
+          .grant  (read_choice[group*PATHS+:PATHS])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    read_agent = {(GROUPS * AGENT_W) {1'b0}};
+    read_slot  = {(GROUPS * SLOT_W) {1'b0}};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      read_go[group_index] = (|read_request[group_index*PATHS+:PATHS]) && !pulse_go &&
+          !(write_go && (write_group == group_index[0]));
+      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
+        if (read_choice[group_index*PATHS+path_index]) begin
+          read_agent[group_index*AGENT_W+:AGENT_W] =
+              read_agent[group_index*AGENT_W+:AGENT_W] | path_index[AGENT_W-1:0];
+          read_slot[group_index*SLOT_W+:SLOT_W] = read_slot[group_index*SLOT_W+:SLOT_W] |
+              s_rd_slot[path_index*SLOT_W+:SLOT_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_grant_reg <= {PATHS{1'b0}};
+      busy_reg <= {(PATHS * BUSY_W) {1'b0}};
+    end else begin
+      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
+        rd_grant_reg[path_index] <= (read_go[0] && read_choice[path_index]) ||
+            (read_go[1] && read_choice[PATHS+path_index]);
+        if ((read_go[0] && read_choice[path_index]) ||
+            (read_go[1] && read_choice[PATHS+path_index])) begin
+          busy_reg[path_index*BUSY_W+:BUSY_W] <= READ_GAP;
+        end else if (busy_reg[path_index*BUSY_W+:BUSY_W] != {BUSY_W{1'b0}}) begin
+          busy_reg[path_index*BUSY_W+:BUSY_W] <= busy_reg[path_index*BUSY_W+:BUSY_W] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign s_rd_grant = rd_grant_reg;
+
+  // Transfer starts, in the grant cycle
+  reg [GROUPS-1:0] start_valid_reg;
+  reg [GROUPS-1:0] start_write_reg;
+  reg [GROUPS*AGENT_W-1:0] start_agent_reg;
+  reg [GROUPS*ADDR_W-1:0] start_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid_reg <= {GROUPS{1'b0}};
+      start_write_reg <= {GROUPS{1'b0}};
+      start_agent_reg <= {(GROUPS * AGENT_W) {1'b0}};
+      start_addr_reg  <= {(GROUPS * ADDR_W) {1'b0}};
+    end else begin
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+        if (write_go && (write_group == group_index[0])) begin
+          start_valid_reg[group_index] <= 1'b1;
+          start_write_reg[group_index] <= 1'b1;
+          start_agent_reg[group_index*AGENT_W+:AGENT_W] <= write_agent;
+          start_addr_reg[group_index*ADDR_W+:ADDR_W] <= write_addr;
+        end else begin
+          start_valid_reg[group_index] <= read_go[group_index];
+          start_write_reg[group_index] <= 1'b0;
+          start_agent_reg[group_index*AGENT_W+:AGENT_W] <= read_agent[group_index*AGENT_W+:AGENT_W];
+          start_addr_reg[group_index*ADDR_W+:ADDR_W] <= read_slot[group_index*SLOT_W+1+:ADDR_W];
+        end
+      end
+    end
+  end
+
+  // Payload banks
+  wire [GROUPS-1:0] read_last;
+  wire [GROUPS*ADDR_W-1:0] read_last_addr;
+
+  tro_fs_banks #(
+      .PATHS      (PATHS),
+      .WRITERS    (WRITERS),
+      .GROUP_SLOTS(GROUP_SLOTS),
+      .ADDR_W     (ADDR_W),
+      .AGENT_W    (AGENT_W)
+  ) u_banks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start_valid_reg),
+      .start_write   (start_write_reg),
+      .start_agent   (start_agent_reg),
+      .start_addr    (start_addr_reg),
+      .s_wr_valid    (s_wr_valid),
+      .s_wr_data     (s_wr_data),
+      .s_rd_valid    (s_rd_valid),
+      .s_rd_data     (s_rd_data),
+      .read_last     (read_last),
+      .read_last_addr(read_last_addr)
+  );
+
+  // Commits, one a cycle, classified in the cycle after they are taken
+  reg [WRITERS-1:0] commit_done_reg;
+  reg commit_keep_reg;
+  reg [SLOT_W-1:0] commit_slot_reg;
+  reg [`TRO_COMMIT_W-1:0] commit_desc_reg;
+  reg [SLOT_W-1:0] commit_slot;
+  reg [`TRO_COMMIT_W-1:0] commit_desc;
+  reg commit_keep;
+
+  wire [WRITERS-1:0] commit_request = s_commit_valid & ~commit_done_reg & {WRITERS{!pending}};
+  wire [WRITERS-1:0] commit_choice;
+  wire commit_go = |commit_request;
+
+  tro_rr_arbiter #(
+      .N(WRITERS)
+  ) u_commit_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (commit_request),
+      .advance(commit_go),
+      .grant  (commit_choice)
+  );
+
+  always @(*) begin
+    commit_slot = {SLOT_W{1'b0}};
+    commit_desc = {`TRO_COMMIT_W{1'b0}};
+    commit_keep = 1'b0;
+    for (writer_index = 0; writer_index < WRITERS; writer_index = writer_index + 1) begin
+      if (commit_choice[writer_index]) begin
+        commit_slot = commit_slot | s_commit_slot[writer_index*SLOT_W+:SLOT_W];
+        commit_desc = commit_desc | s_commit_desc[writer_index*`TRO_COMMIT_W+:`TRO_COMMIT_W];
+        commit_keep = commit_keep | s_commit_keep[writer_index];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_reg <= 1'b0;
+      commit_done_reg  <= {WRITERS{1'b0}};
+      commit_keep_reg  <= 1'b0;
+      commit_slot_reg  <= {SLOT_W{1'b0}};
+      commit_desc_reg  <= {`TRO_COMMIT_W{1'b0}};
+    end else begin
+      commit_valid_reg <= commit_go;
+      commit_done_reg  <= commit_choice & {WRITERS{commit_go}};
+      if (commit_go) begin
+        commit_keep_reg <= commit_keep;
+        commit_slot_reg <= commit_slot;
+        commit_desc_reg <= commit_desc;
+      end
+    end
+  end
+
+  assign s_commit_done = commit_done_reg;
+
+  // Reorder windows and release
+  wire commit_stored;
+  wire release_load;
+  wire [SLOT_W-1:0] release_load_slot;
+  wire [BUNDLE_W-1:0] release_load_bundle;
+  wire release_discard;
+  wire [SLOT_W-1:0] release_discard_slot;
+  wire [BUNDLE_W-1:0] release_discard_bundle;
+  wire release_discard_vc;
+
+  tro_fs_reorder #(
+      .BUNDLES(BUNDLES),
+      .SLOTS  (SLOTS),
+      .WINDOW (WINDOW)
+  ) u_reorder (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_route             (cfg_route),
+      .bundle_usable         (bundle_usable),
+      .commit_valid          (commit_valid_reg),
+      .commit_keep           (commit_keep_reg),
+      .commit_slot           (commit_slot_reg),
+      .commit_desc           (commit_desc_reg),
+      .commit_outcome        (s_commit_outcome),
+      .commit_stored         (commit_stored),
+      .init_valid            (pulse_go && pulse_init),
+      .init_bundle           (pulse_bundle),
+      .drop_valid            (pulse_go),
+      .drop_bundle           (pulse_bundle),
+      .hold                  (pulse_go),
+      .m_rel_valid           (m_rel_valid),
+      .m_rel_ready           (m_rel_ready),
+      .m_rel                 (m_rel),
+      .release_load          (release_load),
+      .release_load_slot     (release_load_slot),
+      .release_load_bundle   (release_load_bundle),
+      .release_discard       (release_discard),
+      .release_discard_slot  (release_discard_slot),
+      .release_discard_bundle(release_discard_bundle),
+      .release_discard_vc    (release_discard_vc),
+      .ev_duplicate          (ev_duplicate),
+      .ev_over_credit        (ev_over_credit),
+      .ev_unrouted           (ev_unrouted)
+  );
+
+  // Discarded slots are freed one a cycle, lowest first
+  reg [ SLOTS-1:0] discarded_bits;
+  reg [SLOT_W-1:0] sweep_slot;
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      discarded_bits[slot_index] = (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_DISCARDED);
+    end
+  end
+
+  wire [SLOTS-1:0] sweep_first = discarded_bits & (~discarded_bits + 1'b1);
+  wire sweep_go = |discarded_bits;
+
+  always @(*) begin
+    sweep_slot = {SLOT_W{1'b0}};
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      if (sweep_first[slot_index]) sweep_slot = sweep_slot | slot_index[SLOT_W-1:0];
+    end
+  end
+
+  // Slots whose last word is read this cycle
+  wire [GROUPS*SLOT_W-1:0] read_last_slot;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_read_last_slot
+      if (SLOT_W > ADDR_W + 1) begin : g_pad
+        assign read_last_slot[group*SLOT_W+:SLOT_W] = {
+          {(SLOT_W - ADDR_W - 1) {1'b0}}, read_last_addr[group*ADDR_W+:ADDR_W], group[0]
+        };
+      end else begin : g_full
+        assign read_last_slot[group*SLOT_W+:SLOT_W] = {
+          read_last_addr[group*ADDR_W+:ADDR_W], group[0]
+        };
+      end
+    end
+  endgenerate
+
+  // Slot table updates
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= {(SLOTS * STATE_W) {1'b0}};
+      in_bundle_reg <= {(SLOTS * BUNDLE_W) {1'b0}};
+      vc_reg <= {SLOTS{1'b0}};
+      credit_reg <= {SLOTS{1'b0}};
+      out_bundle_reg <= {(SLOTS * BUNDLE_W) {1'b0}};
+      init_kind_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (write_go && (write_slot == slot_index[SLOT_W-1:0])) begin
+          state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_WRITING;
+        end
+
+        if (commit_valid_reg && (commit_slot_reg == slot_index[SLOT_W-1:0])) begin
+          if (commit_stored) begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_HELD;
+            in_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= commit_desc_reg[`TRO_COMMIT_BUNDLE];
+            vc_reg[slot_index] <= commit_desc_reg[`TRO_COMMIT_VC];
+            credit_reg[slot_index] <= 1'b1;
+          end else begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
+          end
+        end
+
+        if (release_load && (release_load_slot == slot_index[SLOT_W-1:0])) begin
+          state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_RELEASED;
+          out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= release_load_bundle;
+        end
+
+        if (release_discard && (release_discard_slot == slot_index[SLOT_W-1:0])) begin
+          state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
+        end
+
+        for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+          if (read_go[group_index] && (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
+              (read_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_READING;
+          end
+          if (read_last[group_index] && (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_READING) &&
+              (read_last_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
+          end
+        end
+
+        if (sweep_go && (sweep_slot == slot_index[SLOT_W-1:0])) begin
+          state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
+        end
+
+        if (pulse_go) begin
+          if (pulse_init && (in_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] == pulse_bundle)) begin
+            credit_reg[slot_index] <= 1'b0;
+          end
+          if (pulse_init && (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_HELD) &&
+              (in_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] == pulse_bundle)) begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_DISCARDED;
+            out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= pulse_bundle;
+            init_kind_reg[slot_index] <= 1'b1;
+          end
+          if ((state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
+              (out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] == pulse_bundle)) begin
+            state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_DISCARDED;
+            init_kind_reg[slot_index] <= pulse_init;
+          end
+        end
+      end
+    end
+  end
+
+  // Credit returns of freed slots
+  reg [STREAMS*RET_W-1:0] return_count;
+  reg [SLOTS-1:0] orphan_bits;
+  reg [SLOT_W-1:0] freed_slot;
+  reg freed;
+  reg [STATE_W-1:0] state;
+
+  always @(*) begin
+    return_count = {(STREAMS * RET_W) {1'b0}};
+    for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+      if (release_discard && ({release_discard_bundle, release_discard_vc} == stream_index[BUNDLE_W:0])) begin
+        return_count[stream_index*RET_W+:RET_W] = return_count[stream_index*RET_W+:RET_W] + 1'b1;
+      end
+    end
+    for (group_index = 0; group_index <= GROUPS; group_index = group_index + 1) begin
+      if (group_index < GROUPS) begin
+        freed_slot = read_last_slot[group_index*SLOT_W+:SLOT_W];
+        freed = read_last[group_index] && (state_reg[freed_slot*STATE_W+:STATE_W] == SLOT_READING);
+      end else begin
+        freed_slot = sweep_slot;
+        freed = sweep_go;
+      end
+      for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+        if (freed && credit_reg[freed_slot] &&
+            ({in_bundle_reg[freed_slot*BUNDLE_W+:BUNDLE_W], vc_reg[freed_slot]} == stream_index[BUNDLE_W:0]))
+        begin
+          return_count[stream_index*RET_W+:RET_W] = return_count[stream_index*RET_W+:RET_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      state = state_reg[slot_index*STATE_W+:STATE_W];
+      orphan_bits[slot_index] = !credit_reg[slot_index] &&
+          ((state == SLOT_RELEASED) || (state == SLOT_READING) || (state == SLOT_DISCARDED));
+    end
+  end
+
+  wire [SLOT_W:0] orphan_count;
+
+  tro_fs_count #(
+      .WIDTH  (SLOTS),
+      .COUNT_W(SLOT_W + 1)
+  ) u_orphan_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (orphan_bits),
+      .count(orphan_count)
+  );
+
+  tro_fs_credit #(
+      .BUNDLES(BUNDLES),
+      .SLOTS  (SLOTS),
+      .WRITERS(WRITERS),
+      .WINDOW (WINDOW),
+      .RET_W  (RET_W)
+  ) u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_reserve (cfg_reserve),
+      .init_valid  (pulse_go && pulse_init),
+      .init_bundle (pulse_bundle),
+      .return_count(return_count),
+      .orphan_count(orphan_count),
+      .credit_count(credit_count)
+  );
+
+  // Discard counts of initializations and timeouts
+  reg [BUNDLES*AMOUNT_W-1:0] init_amount;
+  reg [BUNDLES*AMOUNT_W-1:0] timeout_amount;
+
+  always @(*) begin
+    init_amount = {(BUNDLES * AMOUNT_W) {1'b0}};
+    timeout_amount = {(BUNDLES * AMOUNT_W) {1'b0}};
+    for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
+      if (sweep_go &&
+          (out_bundle_reg[sweep_slot*BUNDLE_W+:BUNDLE_W] == bundle_index[BUNDLE_W-1:0])) begin
+        init_amount[bundle_index*AMOUNT_W] = init_kind_reg[sweep_slot];
+        timeout_amount[bundle_index*AMOUNT_W] = !init_kind_reg[sweep_slot];
+      end
+    end
+  end
+
+  assign ev_init_discard = init_amount;
+  assign ev_timeout_discard = timeout_amount;
 
 endmodule

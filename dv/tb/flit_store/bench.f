@@ -1,0 +1,17 @@
+-f rtl/common.f
+rtl/core/tro_fs_banks.v
+rtl/core/tro_fs_count.v
+rtl/core/tro_fs_credit.v
+rtl/core/tro_fs_reorder.v
+rtl/core/tro_flit_store.v
+dv/macros/fakeram7_256x256.v
+dv/macros/fakeram7_64x256.v
+dv/macros/fakeram7_128x64.v
+dv/macros/fakeram7_2048x39.v
+dv/macros/fakeram7_256x32.v
+dv/macros/fakeregfile_128x64.v
+dv/checkers/tro_flit_store_chk.sv
+dv/tb/flit_store/flit_store_pkg.sv
+dv/tb/flit_store/flit_store_writer.sv
+dv/tb/flit_store/flit_store_reader.sv
+dv/tb/flit_store/tb_flit_store.sv

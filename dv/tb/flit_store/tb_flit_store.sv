@@ -1,0 +1,808 @@
+// Testbench of tro_flit_store against a reference model of its classification, release and credits
+module tb_flit_store;
+  import flit_store_pkg::*;
+
+  localparam int Paths = 8;
+  localparam int Bundles = 4;
+  localparam int Slots = 512;
+  localparam int Writers = 9;
+  localparam int Window = 256;
+  localparam int Streams = Bundles * 2;
+  localparam int Pool = Slots - Writers;
+  localparam int WatchdogCycles = 120000;
+  localparam int WideStream = 2;
+
+  localparam logic [1:0] Stored = 2'd0;
+  localparam logic [1:0] Duplicate = 2'd1;
+  localparam logic [1:0] Beyond = 2'd2;
+  localparam logic [1:0] Old = 2'd3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports of the store
+  logic [Bundles*2*9-1:0] cfg_reserve;
+  logic [16*3-1:0] cfg_route;
+  logic [Bundles-1:0] bundle_usable;
+  logic [Bundles-1:0] bundle_init = '0;
+  logic [Bundles-1:0] bundle_flush = '0;
+  logic [Writers-1:0] s_wr_req;
+  logic [Writers-1:0] s_wr_grant;
+  logic [8:0] s_wr_slot;
+  logic [Writers-1:0] s_wr_valid;
+  logic [Writers*512-1:0] s_wr_data;
+  logic [Writers-1:0] s_commit_valid;
+  logic [Writers-1:0] s_commit_keep;
+  logic [Writers*9-1:0] s_commit_slot;
+  logic [Writers*17-1:0] s_commit_desc;
+  logic [Writers-1:0] s_commit_done;
+  logic [1:0] s_commit_outcome;
+  logic [Paths-1:0] s_rd_req;
+  logic [Paths*9-1:0] s_rd_slot;
+  logic [Paths-1:0] s_rd_grant;
+  logic [Paths-1:0] s_rd_valid;
+  logic [Paths*512-1:0] s_rd_data;
+  logic m_rel_valid;
+  logic m_rel_ready = 1'b1;
+  logic [17:0] m_rel;
+  logic [Bundles*2*10-1:0] credit_count;
+  logic [Bundles*4-1:0] ev_duplicate;
+  logic [Bundles*4-1:0] ev_over_credit;
+  logic [Bundles*4-1:0] ev_unrouted;
+  logic [Bundles*4-1:0] ev_timeout_discard;
+  logic [Bundles*4-1:0] ev_init_discard;
+
+  tro_flit_store u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_reserve       (cfg_reserve),
+      .cfg_route         (cfg_route),
+      .bundle_usable     (bundle_usable),
+      .bundle_init       (bundle_init),
+      .bundle_flush      (bundle_flush),
+      .s_wr_req          (s_wr_req),
+      .s_wr_grant        (s_wr_grant),
+      .s_wr_slot         (s_wr_slot),
+      .s_wr_valid        (s_wr_valid),
+      .s_wr_data         (s_wr_data),
+      .s_commit_valid    (s_commit_valid),
+      .s_commit_keep     (s_commit_keep),
+      .s_commit_slot     (s_commit_slot),
+      .s_commit_desc     (s_commit_desc),
+      .s_commit_done     (s_commit_done),
+      .s_commit_outcome  (s_commit_outcome),
+      .s_rd_req          (s_rd_req),
+      .s_rd_slot         (s_rd_slot),
+      .s_rd_grant        (s_rd_grant),
+      .s_rd_valid        (s_rd_valid),
+      .s_rd_data         (s_rd_data),
+      .m_rel_valid       (m_rel_valid),
+      .m_rel_ready       (m_rel_ready),
+      .m_rel             (m_rel),
+      .credit_count      (credit_count),
+      .ev_duplicate      (ev_duplicate),
+      .ev_over_credit    (ev_over_credit),
+      .ev_unrouted       (ev_unrouted),
+      .ev_timeout_discard(ev_timeout_discard),
+      .ev_init_discard   (ev_init_discard)
+  );
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("flit_store: %s at cycle %0d", what, cycle);
+    end
+  endtask
+
+  // Flits as the partner sends them
+  typedef struct {
+    int id;
+    int stream;
+    int bsn;
+    int dest;
+    bit keep;
+    int delay;
+  } flit_t;
+
+  // Flits released and waiting for a reader
+  typedef struct {
+    int slot;
+    int id;
+    int stream;
+    int out;
+    int epoch;
+  } read_t;
+
+  flit_t writer_queue[Writers][$];
+  read_t reader_queue[Paths][$];
+  read_t parked[$];
+  int writer_busy[Writers];
+  int reader_busy[Paths];
+  int reader_delay_max = 12;
+  bit park_group1 = 1'b0;
+  bit [Bundles-1:0] park_out = '0;
+
+  // Reference model state per bundle and VC
+  bit stored[Streams][1024];
+  int stored_id[Streams][1024];
+  int stored_slot[Streams][1024];
+  int stored_dest[Streams][1024];
+  int release_next[Streams];
+  int next_bsn[Streams];
+  int epoch[Streams];
+  int returned[Streams];
+  int recent_bsn[Streams][$];
+  int recent_id[Streams][$];
+  int recent_dest[Streams][$];
+  int next_id = 1;
+  int stream3_sent = 0;
+
+  // Expected and seen counter events per bundle
+  int expect_duplicate[Bundles];
+  int expect_over[Bundles];
+  int expect_unrouted[Bundles];
+  int expect_init[Bundles];
+  int expect_timeout[Bundles];
+  int seen_duplicate[Bundles];
+  int seen_over[Bundles];
+  int seen_unrouted[Bundles];
+  int seen_init[Bundles];
+  int seen_timeout[Bundles];
+
+  // Route table of the bench: destination n goes to bundle n mod 4, 15 has no route
+  function automatic bit route_valid(input int dest);
+    return cfg_route[dest*3+2] && bundle_usable[cfg_route[dest*3+:2]];
+  endfunction
+
+  function automatic int route_bundle(input int dest);
+    return int'(cfg_route[dest*3+:2]);
+  endfunction
+
+  function automatic logic [16:0] commit_desc(input flit_t flit);
+    logic [16:0] desc;
+    desc[1:0] = 2'(flit.stream >> 1);
+    desc[2] = flit.stream[0];
+    desc[12:3] = 10'(flit.bsn);
+    desc[16:13] = 4'(flit.dest);
+    return desc;
+  endfunction
+
+  function automatic logic [1:0] classify(input int bsn, input int head, input bit full);
+    int distance;
+    distance = (bsn - head) & 1023;
+    if (distance < Window) return full ? Duplicate : Stored;
+    if (distance < 512) return Beyond;
+    return Old;
+  endfunction
+
+  // Commit outcome against the model. Where a release meets the commit the head
+  // may already have moved past stored flits, so every head from the next one
+  // to release up to the first gap is accepted.
+  task automatic model_commit(input flit_t flit, input int slot, input logic [1:0] outcome);
+    int stream;
+    int bundle;
+    int bsn;
+    int frontier;
+    bit allowed;
+    stream = flit.stream;
+    bundle = stream >> 1;
+    bsn = flit.bsn & 1023;
+    if (!flit.keep) return;
+    frontier = release_next[stream];
+    while (stored[stream][frontier&1023] && frontier < release_next[stream] + Window) begin
+      frontier++;
+    end
+    allowed = 1'b0;
+    for (int head = release_next[stream]; head <= frontier; head++) begin
+      if (classify(bsn, head & 1023, stored[stream][bsn]) == outcome) allowed = 1'b1;
+    end
+    check(allowed, $sformatf("stream %0d BSN %0d outcome %0d, next release %0d", stream, bsn,
+                             outcome, release_next[stream]));
+    case (outcome)
+      Stored: begin
+        check(!stored[stream][bsn], $sformatf("stream %0d BSN %0d stored twice", stream, bsn));
+        stored[stream][bsn] = 1'b1;
+        stored_id[stream][bsn] = flit.id;
+        stored_slot[stream][bsn] = slot;
+        stored_dest[stream][bsn] = flit.dest;
+      end
+      Duplicate, Old: expect_duplicate[bundle]++;
+      default: expect_over[bundle]++;
+    endcase
+  endtask
+
+  // Unrouted head flits leave the store without a release
+  task automatic drop_unrouted(input int stream);
+    int bsn;
+    bsn = release_next[stream] & 1023;
+    while (stored[stream][bsn] && !route_valid(stored_dest[stream][bsn])) begin
+      stored[stream][bsn] = 1'b0;
+      expect_unrouted[stream>>1]++;
+      returned[stream]++;
+      release_next[stream]++;
+      bsn = release_next[stream] & 1023;
+    end
+  endtask
+
+  task automatic dispatch(input read_t entry);
+    int reader;
+    if ((park_group1 && entry.slot[0]) || park_out[entry.out]) begin
+      parked.push_back(entry);
+    end else begin
+      reader = $urandom_range(0, Paths - 1);
+      reader_queue[reader].push_back(entry);
+    end
+  endtask
+
+  // Releases, checked after the commits of the same cycle
+  int release_cycle = -1;
+  int release_slot = -1;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #1;
+      if (rst_n && m_rel_valid && m_rel_ready) begin
+        int stream;
+        int bsn;
+        read_t entry;
+        stream = int'({m_rel[10:9], m_rel[11]});
+        drop_unrouted(stream);
+        bsn = release_next[stream] & 1023;
+        if (int'(m_rel[8:0]) == release_slot && release_cycle < 0) release_cycle = cycle;
+        if (stored[stream][bsn] && stored_slot[stream][bsn] == int'(m_rel[8:0]) &&
+            stored_dest[stream][bsn] == int'(m_rel[17:14]) &&
+            route_bundle(stored_dest[stream][bsn]) == int'(m_rel[13:12])) begin
+          passed++;
+          entry.slot = int'(m_rel[8:0]);
+          entry.id = stored_id[stream][bsn];
+          entry.stream = stream;
+          entry.out = int'(m_rel[13:12]);
+          entry.epoch = epoch[stream];
+          stored[stream][bsn] = 1'b0;
+          release_next[stream]++;
+          dispatch(entry);
+        end else begin
+          check(1'b0, $sformatf("release of slot %0d on stream %0d, expected BSN %0d (stored %0b slot %0d)",
+                                m_rel[8:0], stream, bsn, stored[stream][bsn],
+                                stored_slot[stream][bsn]));
+        end
+      end
+    end
+  end
+
+  // Counter events
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int bundle = 0; bundle < Bundles; bundle++) begin
+        seen_duplicate[bundle] += int'(ev_duplicate[bundle*4+:4]);
+        seen_over[bundle] += int'(ev_over_credit[bundle*4+:4]);
+        seen_unrouted[bundle] += int'(ev_unrouted[bundle*4+:4]);
+        seen_init[bundle] += int'(ev_init_discard[bundle*4+:4]);
+        seen_timeout[bundle] += int'(ev_timeout_discard[bundle*4+:4]);
+      end
+    end
+  end
+
+  // Writers
+  int commit_cycle = -1;
+  int done_cycle = -1;
+
+  for (genvar writer = 0; writer < Writers; writer++) begin : g_writer
+    flit_store_writer u_writer (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .wr_req        (s_wr_req[writer]),
+        .wr_grant      (s_wr_grant[writer]),
+        .wr_slot       (s_wr_slot),
+        .wr_valid      (s_wr_valid[writer]),
+        .wr_data       (s_wr_data[writer*512+:512]),
+        .commit_valid  (s_commit_valid[writer]),
+        .commit_keep   (s_commit_keep[writer]),
+        .commit_slot   (s_commit_slot[writer*9+:9]),
+        .commit_desc   (s_commit_desc[writer*17+:17]),
+        .commit_done   (s_commit_done[writer]),
+        .commit_outcome(s_commit_outcome)
+    );
+
+    initial begin
+      flit_t flit;
+      logic [8:0] slot;
+      logic [1:0] outcome;
+      writer_busy[writer] = 0;
+      forever begin
+        @(negedge clk);
+        if (writer_queue[writer].size() != 0) begin
+          writer_busy[writer] = 1;
+          flit = writer_queue[writer].pop_front();
+          u_writer.request(slot);
+          fork
+            u_writer.drive_words(flit.id);
+          join_none
+          repeat (flit.delay) @(negedge clk);
+          u_writer.commit(commit_desc(flit), flit.keep, slot, outcome);
+          if (flit.id == 1) begin
+            commit_cycle = u_writer.commit_cycle;
+            done_cycle = u_writer.done_cycle;
+            release_slot = int'(slot);
+          end
+          model_commit(flit, int'(slot), outcome);
+          u_writer.wait_words();
+          writer_busy[writer] = 0;
+        end
+      end
+    end
+  end
+
+  // Readers
+  int read_latency = -1;
+
+  for (genvar reader = 0; reader < Paths; reader++) begin : g_reader
+    flit_store_reader #(
+        .INDEX(reader)
+    ) u_reader (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .rd_req  (s_rd_req[reader]),
+        .rd_slot (s_rd_slot[reader*9+:9]),
+        .rd_grant(s_rd_grant[reader]),
+        .rd_valid(s_rd_valid[reader]),
+        .rd_data (s_rd_data[reader*512+:512])
+    );
+
+    initial begin
+      read_t entry;
+      reader_busy[reader] = 0;
+      forever begin
+        @(negedge clk);
+        if (reader_queue[reader].size() != 0) begin
+          reader_busy[reader] = 1;
+          entry = reader_queue[reader].pop_front();
+          repeat ($urandom_range(0, reader_delay_max)) @(negedge clk);
+          u_reader.read_flit(9'(entry.slot), entry.id);
+          if (read_latency < 0) read_latency = u_reader.latency;
+          if (entry.epoch == epoch[entry.stream]) returned[entry.stream]++;
+          reader_busy[reader] = 0;
+        end
+      end
+    end
+  end
+
+  // Release backpressure
+  int ready_percent = 100;
+
+  always @(negedge clk) begin
+    m_rel_ready <= ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  // Sending side of the partner
+  function automatic int credit(input int stream);
+    return int'(credit_count[stream*10+:10]);
+  endfunction
+
+  function automatic int queued();
+    int total = 0;
+    for (int writer = 0; writer < Writers; writer++) begin
+      total += writer_queue[writer].size() + writer_busy[writer];
+    end
+    return total;
+  endfunction
+
+  function automatic int idle_writer(input int avoid);
+    int best = -1;
+    int offset = $urandom_range(0, Writers - 1);
+    for (int step = 0; step < Writers; step++) begin
+      int writer = (offset + step) % Writers;
+      if (writer != avoid && (best < 0 || writer_queue[writer].size() + writer_busy[writer] <
+                              writer_queue[best].size() + writer_busy[best])) begin
+        best = writer;
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic push_flit(input flit_t flit, input int avoid, output int writer);
+    while (queued() >= 2 * Writers) @(negedge clk);
+    writer = idle_writer(avoid);
+    writer_queue[writer].push_back(flit);
+  endtask
+
+  task automatic report_state(input int stream);
+    int states[8];
+    for (int slot = 0; slot < Slots; slot++) states[u_dut.state_reg[slot*3+:3]]++;
+    $display("flit_store: stream %0d credit %0d next BSN %0d next release %0d outstanding %h",
+             stream, credit(stream), next_bsn[stream], release_next[stream],
+             u_dut.u_credit.outstanding_reg);
+    $display("flit_store: slots free %0d writing %0d held %0d released %0d reading %0d discarded %0d parked %0d",
+             states[0], states[1], states[2], states[3], states[4], states[5], parked.size());
+  endtask
+
+  task automatic send(input int stream, input int bsn, input int id, input int dest, input bit keep);
+    flit_t flit;
+    int writer;
+    flit.id = id;
+    flit.stream = stream;
+    flit.bsn = bsn & 1023;
+    flit.dest = dest;
+    flit.keep = keep;
+    flit.delay = $urandom_range(0, 8);
+    push_flit(flit, -1, writer);
+  endtask
+
+  // A new BSN within the granted credit, sometimes with a replay in the same
+  // cycle, a replay later, or a failed first copy
+  task automatic send_new(input int stream, input int unrouted_percent);
+    flit_t flit;
+    int writer;
+    int other;
+    int dest;
+    int pick;
+    int waited = 0;
+    while ((((credit(stream) - next_bsn[stream]) & 1023) == 0 ||
+            ((credit(stream) - next_bsn[stream]) & 1023) > 512) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 2000) report_state(stream);
+    check(waited < 2000, $sformatf("stream %0d got no credit", stream));
+    dest = ($urandom_range(1, 100) <= unrouted_percent) ? 15 :
+        ((stream >> 1) + 4 * $urandom_range(0, 2) + $urandom_range(0, 3)) % 12;
+    flit.id = next_id++;
+    flit.stream = stream;
+    flit.bsn = next_bsn[stream] & 1023;
+    flit.dest = dest;
+    flit.keep = 1'b1;
+    flit.delay = $urandom_range(0, 8);
+    pick = $urandom_range(1, 100);
+    if (pick <= 5) begin
+      // Failed first copy, then the good one
+      flit.keep = 1'b0;
+      push_flit(flit, -1, writer);
+      flit.keep = 1'b1;
+      push_flit(flit, writer, other);
+    end else if (pick <= 12) begin
+      // Flit and its replay side by side
+      push_flit(flit, -1, writer);
+      flit.delay = $urandom_range(0, 2);
+      push_flit(flit, writer, other);
+    end else begin
+      push_flit(flit, -1, writer);
+    end
+    recent_bsn[stream].push_back(flit.bsn);
+    recent_id[stream].push_back(flit.id);
+    recent_dest[stream].push_back(dest);
+    if (recent_bsn[stream].size() > 64) begin
+      void'(recent_bsn[stream].pop_front());
+      void'(recent_id[stream].pop_front());
+      void'(recent_dest[stream].pop_front());
+    end
+    next_bsn[stream]++;
+    if (stream == 3) stream3_sent++;
+    if ($urandom_range(1, 100) <= 8) begin
+      pick = $urandom_range(0, recent_bsn[stream].size() - 1);
+      send(stream, recent_bsn[stream][pick], recent_id[stream][pick], recent_dest[stream][pick],
+           1'b1);
+    end
+  endtask
+
+  task automatic random_traffic(input int flits, input int heavy_stream, input int unrouted_percent);
+    int stream;
+    for (int index = 0; index < flits; index++) begin
+      stream = ($urandom_range(1, 100) <= 35) ? heavy_stream : $urandom_range(0, Streams - 1);
+      send_new(stream, unrouted_percent);
+    end
+  endtask
+
+  function automatic bit has_credit(input int stream);
+    int room;
+    room = (credit(stream) - next_bsn[stream]) & 1023;
+    return room != 0 && room <= 512;
+  endfunction
+
+  // Traffic only on bundles and VCs with credit left, for phases that hold
+  // flits back and so starve some of them
+  task automatic traffic_with_credit(input int flits, input int heavy_stream);
+    int stream;
+    int idle = 0;
+    for (int index = 0; index < flits && idle < 300; index++) begin
+      stream = ($urandom_range(1, 100) <= 50) ? heavy_stream : $urandom_range(0, Streams - 1);
+      for (int step = 0; step < Streams && !has_credit(stream); step++) begin
+        stream = (stream + 1) % Streams;
+      end
+      if (has_credit(stream)) begin
+        idle = 0;
+        send_new(stream, 0);
+      end else begin
+        @(negedge clk);
+        idle++;
+      end
+    end
+  endtask
+
+  // Everything written, released and read
+  task automatic drain(input string phase);
+    int waited = 0;
+    bit busy;
+    do begin
+      @(negedge clk);
+      waited++;
+      busy = queued() != 0;
+      for (int reader = 0; reader < Paths; reader++) begin
+        busy |= reader_queue[reader].size() != 0 || reader_busy[reader] != 0;
+      end
+    end while (busy && waited < 20000);
+    repeat (40) @(negedge clk);
+    for (int stream = 0; stream < Streams; stream++) drop_unrouted(stream);
+    for (int stream = 0; stream < Streams; stream++) begin
+      check(release_next[stream] == next_bsn[stream] || stream == WideStream && phase == "window",
+            $sformatf("%s: stream %0d released up to %0d of %0d", phase, stream,
+                      release_next[stream], next_bsn[stream]));
+    end
+    check(!busy, $sformatf("%s: traffic did not drain", phase));
+  endtask
+
+  task automatic check_events(input string phase);
+    for (int bundle = 0; bundle < Bundles; bundle++) begin
+      check(seen_duplicate[bundle] == expect_duplicate[bundle],
+            $sformatf("%s: bundle %0d duplicates %0d, expected %0d", phase, bundle,
+                      seen_duplicate[bundle], expect_duplicate[bundle]));
+      check(seen_over[bundle] == expect_over[bundle],
+            $sformatf("%s: bundle %0d over credit %0d, expected %0d", phase, bundle,
+                      seen_over[bundle], expect_over[bundle]));
+      check(seen_unrouted[bundle] == expect_unrouted[bundle],
+            $sformatf("%s: bundle %0d unrouted %0d, expected %0d", phase, bundle,
+                      seen_unrouted[bundle], expect_unrouted[bundle]));
+      check(seen_init[bundle] == expect_init[bundle],
+            $sformatf("%s: bundle %0d init discards %0d, expected %0d", phase, bundle,
+                      seen_init[bundle], expect_init[bundle]));
+      check(seen_timeout[bundle] == expect_timeout[bundle],
+            $sformatf("%s: bundle %0d timeout discards %0d, expected %0d", phase, bundle,
+                      seen_timeout[bundle], expect_timeout[bundle]));
+    end
+  endtask
+
+  // With the store empty every bundle and VC holds its reservation, none holds
+  // more than the window, and the pool is lent out in full
+  task automatic check_credits(input string phase);
+    int outstanding;
+    int used = 0;
+    int reserve;
+    repeat (600) @(negedge clk);
+    for (int stream = 0; stream < Streams; stream++) begin
+      outstanding = (credit(stream) - returned[stream]) & 1023;
+      reserve = int'(cfg_reserve[stream*9+:9]);
+      check(outstanding >= reserve && outstanding <= Window,
+            $sformatf("%s: stream %0d holds %0d credits, reserve %0d", phase, stream,
+                      outstanding, reserve));
+      used += (outstanding > reserve) ? outstanding : reserve;
+    end
+    check(used == Pool, $sformatf("%s: %0d credits lent against %0d slots", phase, used, Pool));
+  endtask
+
+  // Window edges on one bundle and VC at rest: in window, full entry, beyond
+  // credit at both ends of its range, old duplicate at both ends of its range
+  task automatic window_edges();
+    int stream = WideStream;
+    int head;
+    int order[$];
+    int base_id;
+    int waited = 0;
+    head = release_next[stream];
+    while (((credit(stream) - head) & 1023) != Window && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 2000, "window: credit did not reach the window");
+    base_id = next_id;
+    next_id += Window;
+    send(stream, head + Window - 1, base_id + Window - 1, 5, 1'b1);
+    drain_writers();
+    send(stream, head + Window - 1, base_id + Window - 1, 5, 1'b1);
+    send(stream, head + Window, next_id++, 5, 1'b1);
+    send(stream, head + 511, next_id++, 5, 1'b1);
+    send(stream, head + 512, next_id++, 5, 1'b1);
+    send(stream, head - 1, next_id++, 5, 1'b1);
+    drain_writers();
+    check(expect_over[stream>>1] >= 2, "window: beyond-credit flits not seen");
+    for (int offset = 0; offset < Window - 1; offset++) order.push_back(offset);
+    order.shuffle();
+    foreach (order[index]) begin
+      send(stream, head + order[index], base_id + order[index], 5, 1'b1);
+    end
+    next_bsn[stream] = head + Window;
+  endtask
+
+  task automatic drain_writers();
+    while (queued() != 0) @(negedge clk);
+  endtask
+
+  // Initialization of one bundle with flits held in its windows and flits
+  // released to it but not read
+  task automatic init_bundle(input int bundle);
+    int held = 0;
+    for (int vc = 0; vc < 2; vc++) begin
+      int stream = bundle * 2 + vc;
+      for (int bsn = 0; bsn < 1024; bsn++) begin
+        if (stored[stream][bsn]) held++;
+        stored[stream][bsn] = 1'b0;
+      end
+      release_next[stream] = 0;
+      next_bsn[stream] = 0;
+      epoch[stream]++;
+      returned[stream] = 0;
+      recent_bsn[stream].delete();
+      recent_id[stream].delete();
+      recent_dest[stream].delete();
+    end
+    for (int index = parked.size() - 1; index >= 0; index--) begin
+      if (parked[index].out == bundle) begin
+        held++;
+        if (parked[index].epoch == epoch[parked[index].stream]) returned[parked[index].stream]++;
+        parked.delete(index);
+      end
+    end
+    expect_init[bundle] += held;
+    @(negedge clk);
+    bundle_init[bundle] = 1'b1;
+    @(negedge clk);
+    bundle_init[bundle] = 1'b0;
+    $display("flit_store: bundle %0d initialized with %0d flits held", bundle, held);
+  endtask
+
+  task automatic flush_bundle(input int bundle);
+    int held = 0;
+    for (int index = parked.size() - 1; index >= 0; index--) begin
+      if (parked[index].out == bundle) begin
+        held++;
+        if (parked[index].epoch == epoch[parked[index].stream]) returned[parked[index].stream]++;
+        parked.delete(index);
+      end
+    end
+    expect_timeout[bundle] += held;
+    @(negedge clk);
+    bundle_flush[bundle] = 1'b1;
+    @(negedge clk);
+    bundle_flush[bundle] = 1'b0;
+    $display("flit_store: bundle %0d timed out with %0d flits queued", bundle, held);
+  endtask
+
+  task automatic unpark();
+    while (parked.size() != 0) dispatch(parked.pop_front());
+  endtask
+
+  // Wait of a write for its grant
+  int write_wait[Writers];
+  int write_wait_max = 0;
+
+  always @(negedge clk) begin
+    for (int writer = 0; writer < Writers; writer++) begin
+      if (rst_n && s_wr_req[writer] && !s_wr_grant[writer]) begin
+        write_wait[writer]++;
+      end else begin
+        // Cycles from the first request cycle to the grant cycle
+        if (s_wr_grant[writer] && write_wait[writer] > write_wait_max) begin
+          write_wait_max = write_wait[writer];
+        end
+        write_wait[writer] = 0;
+      end
+    end
+  end
+
+  // One group full
+  int group_full_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && park_group1 && u_dut.candidate_valid_reg == 2'b01) group_full_cycles++;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("flit_store: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "flit_store: watchdog expired");
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Destination n to bundle n mod 4, 12 to 14 as well, 15 unrouted
+    for (int dest = 0; dest < 16; dest++) cfg_route[dest*3+:3] = {dest != 15, 2'(dest % 4)};
+    for (int stream = 0; stream < Streams; stream++) begin
+      cfg_reserve[stream*9+:9] = (stream == WideStream) ? 9'(Window) : 9'd16;
+    end
+    bundle_usable = '1;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Latency of one flit through an idle store
+    while (credit(0) == 0) @(negedge clk);
+    send(0, 0, next_id++, 1, 1'b1);
+    next_bsn[0]++;
+    drain("latency");
+    $display("flit_store: commit raised in cycle %0d, done %0d, released %0d, first word %0d cycles after the read grant",
+             commit_cycle, done_cycle, release_cycle, read_latency);
+    check(release_cycle == done_cycle + 1, "release one cycle after the commit is done");
+    check(read_latency == 2, "first read word two cycles after the grant");
+
+    // Random traffic with replays, failed copies, unrouted flits and backpressure
+    ready_percent = 80;
+    random_traffic(2500, 3, 3);
+    drain("random");
+    check_events("random");
+
+    // Window edges
+    ready_percent = 100;
+    window_edges();
+    drain("window");
+    check(release_next[WideStream] == next_bsn[WideStream], "window: stream did not drain");
+    check_events("window");
+
+    // One group full: reads of group 1 slots are held back
+    park_group1 = 1'b1;
+    reader_delay_max = 2;
+    write_wait_max = 0;
+    traffic_with_credit(1500, WideStream);
+    drain_writers();
+    park_group1 = 1'b0;
+    $display("flit_store: writes waited up to %0d cycles for a grant", write_wait_max);
+    check(write_wait_max <= 9, "a write waited more than nine cycles");
+    $display("flit_store: group 1 full for %0d cycles", group_full_cycles);
+    check(group_full_cycles > 0, "group 1 was never full");
+    unpark();
+    reader_delay_max = 12;
+    drain("group full");
+    check_events("group full");
+
+    // Unusable output bundle
+    bundle_usable[1] = 1'b0;
+    random_traffic(300, 1, 0);
+    drain("unusable");
+    bundle_usable[1] = 1'b1;
+    check_events("unusable");
+
+    $display("flit_store: stream 3 sent %0d flits, BSN now %0d", stream3_sent, next_bsn[3] & 1023);
+    check(stream3_sent > 1024, "BSN space of stream 3 did not wrap");
+
+    // Timeout of an output, then initialization of a bundle
+    park_out = 4'b0100;
+    traffic_with_credit(400, 4);
+    drain_writers();
+    repeat (100) @(negedge clk);
+    flush_bundle(2);
+    park_out = 4'b0010;
+    traffic_with_credit(400, 2);
+    drain_writers();
+    repeat (50) @(negedge clk);
+    // Leave a gap in both VCs of bundle 1 so that flits stay in its windows
+    next_bsn[2]++;
+    send_new(2, 0);
+    next_bsn[3]++;
+    send_new(3, 0);
+    drain_writers();
+    repeat (50) @(negedge clk);
+    init_bundle(1);
+    park_out = '0;
+    unpark();
+    repeat (10) @(negedge clk);
+    random_traffic(600, 2, 2);
+    drain("init");
+    check_events("init");
+    check_credits("final");
+
+    $display("flit_store: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
