@@ -25,10 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_decoder.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_decoder.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_rx.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_rx.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_switch_sched.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_switch_sched.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_multipath_sched.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_multipath_sched.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_path_manager.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_path.v"

@@ -1,0 +1,189 @@
+`include "tro_defs.vh"
+
+// Checker for tro_switch_sched: handshakes, queue order, BSN rules and priority.
+// Properties take rst_n as sampled because the reset is synchronous.
+module tro_switch_sched_chk #(
+    parameter PATHS   = 8,
+    parameter BUNDLES = 4,
+    parameter SLOTS   = 512
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [BUNDLES-1:0]                    bundle_init,
+    input logic                                  s_rel_valid,
+    input logic                                  s_rel_ready,
+    input logic [`TRO_RELEASE_W-1:0]             s_rel,
+    input logic [BUNDLES-1:0]                    out_room,
+    input logic                                  m_grant_valid,
+    input logic                                  m_grant_ready,
+    input logic [`TRO_DESC_W-1:0]                m_grant_desc,
+    input logic [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] backlog,
+    input logic [PATHS-1:0]                      free_valid,
+
+    // Internal state
+    input logic                                  fire,
+    input logic [BUNDLES*`TRO_VCS-1:0]           flow_grant,
+    input logic [BUNDLES*`TRO_VCS-1:0]           flow_eligible,
+    input logic [BUNDLES*`TRO_VCS-1:0]           flow_credit_ok,
+    input logic [BUNDLES*`TRO_VCS-1:0]           flow_limit_ok,
+    input logic [BUNDLES-1:0]                    out_grant,
+    input logic [BUNDLES-1:0]                    out_response,
+    input logic [4:0]                            grant_queue,
+    input logic [`TRO_SLOT_ID_W-1:0]             grant_slot,
+    input logic [`TRO_BSN_W-1:0]                 grant_bsn,
+    input logic                                  enqueue,
+    input logic [1:0]                            out_count_reg
+);
+
+  localparam int Vcs = `TRO_VCS;
+  localparam int Flows = BUNDLES * Vcs;
+  localparam int Queues = Flows * BUNDLES;
+  localparam int CountW = `TRO_SLOT_ID_W + 1;
+
+  // Release fields
+  logic [`TRO_SLOT_ID_W-1:0] rel_slot;
+  logic [4:0] rel_queue;
+  assign rel_slot  = s_rel[`TRO_RELEASE_SLOT];
+  assign rel_queue = {s_rel[`TRO_RELEASE_OUT_BUNDLE], s_rel[`TRO_RELEASE_VC], s_rel[`TRO_RELEASE_IN_BUNDLE]};
+
+  // Reference queues of slots, and the next BSN per output bundle and VC
+  int unsigned model_queue[Queues][$];
+  int unsigned model_bsn[Flows];
+  int model_run[BUNDLES];
+  logic [BUNDLES-1:0] queue_order_ok;
+  logic order_ok;
+  logic bsn_ok;
+
+  always @(posedge clk) begin
+    order_ok <= 1'b1;
+    bsn_ok   <= 1'b1;
+    if (!rst_n) begin
+      for (int q = 0; q < Queues; q++) model_queue[q].delete();
+      for (int f = 0; f < Flows; f++) model_bsn[f] = 0;
+      for (int o = 0; o < BUNDLES; o++) model_run[o] = 0;
+    end else begin
+      if (fire) begin
+        if (model_queue[grant_queue].size() == 0 || model_queue[grant_queue][0] != grant_slot) begin
+          order_ok <= 1'b0;
+        end else begin
+          void'(model_queue[grant_queue].pop_front());
+        end
+        if (grant_bsn != model_bsn[grant_queue[4:2]][`TRO_BSN_W-1:0]) bsn_ok <= 1'b0;
+        model_bsn[grant_queue[4:2]] = (model_bsn[grant_queue[4:2]] + 1) % 1024;
+      end
+      if (enqueue) model_queue[rel_queue].push_back(rel_slot);
+      for (int o = 0; o < BUNDLES; o++) begin
+        if (fire && out_grant[o]) begin
+          model_run[o] = (out_response[o] && flow_eligible[o*Vcs]) ? model_run[o] + 1 : 0;
+        end
+        if (bundle_init[o]) begin
+          for (int q = o * Vcs * BUNDLES; q < (o + 1) * Vcs * BUNDLES; q++) model_queue[q].delete();
+          model_bsn[o*Vcs]   = 0;
+          model_bsn[o*Vcs+1] = 0;
+          model_run[o]       = 0;
+        end
+      end
+    end
+  end
+
+  // Backlog against the reference queues
+  always_comb begin
+    for (int o = 0; o < BUNDLES; o++) begin
+      int sum;
+      sum = 0;
+      for (int q = o * Vcs * BUNDLES; q < (o + 1) * Vcs * BUNDLES; q++) sum += model_queue[q].size();
+      queue_order_ok[o] = (int'(backlog[o*CountW+:CountW]) == sum);
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_rel_ready && !m_grant_valid)
+  else $error("tro_switch_sched: transfer offered in reset");
+
+  a_release_held :
+  assert property (@(posedge clk) rst_n && s_rel_valid && !s_rel_ready |=> !rst_n || (s_rel_valid && $stable(
+      s_rel
+  )))
+  else $error("tro_switch_sched: release withdrawn before it was taken");
+
+  a_grant_held :
+  assert property (@(posedge clk) rst_n && m_grant_valid && !m_grant_ready |=> !rst_n || (m_grant_valid && $stable(
+      m_grant_desc
+  )))
+  else $error("tro_switch_sched: grant dropped before it was taken");
+
+  a_grant_one :
+  assert property (@(posedge clk) rst_n |-> $onehot0(flow_grant) && $onehot0(out_grant & {BUNDLES{fire}}))
+  else $error("tro_switch_sched: more than one grant in a cycle");
+
+  a_grant_space :
+  assert property (@(posedge clk) rst_n && fire |-> out_count_reg != 2'd2)
+  else $error("tro_switch_sched: grant with the output buffer full");
+
+  a_grant_allowed :
+  assert property (@(posedge clk) rst_n |-> (flow_grant & ~(flow_credit_ok & flow_limit_ok)) == '0)
+  else $error("tro_switch_sched: grant without credit or past the 512 limit");
+
+  a_grant_room :
+  assert property (@(posedge clk) rst_n && fire |-> (out_grant & ~out_room) == '0)
+  else $error("tro_switch_sched: grant to an output without room");
+
+  a_queue_order :
+  assert property (@(posedge clk) rst_n |-> order_ok)
+  else $error("tro_switch_sched: granted slot is not the head of its queue");
+
+  a_bsn_step :
+  assert property (@(posedge clk) rst_n |-> bsn_ok)
+  else $error("tro_switch_sched: BSN out of sequence");
+
+  a_backlog :
+  assert property (@(posedge clk) rst_n |-> &queue_order_ok)
+  else $error("tro_switch_sched: backlog differs from the queued flits");
+
+  // Responses first, and requests get one grant in eight while they wait
+  genvar out;
+  generate
+    for (out = 0; out < BUNDLES; out++) begin : g_out
+      a_response_first :
+      assert property (@(posedge clk) rst_n && fire && out_grant[out] && !out_response[out]
+          && flow_eligible[out*Vcs+1] |-> model_run[out] == 7)
+      else $error("tro_switch_sched: request granted ahead of a response at output %0d", out);
+
+      a_request_share :
+      assert property (@(posedge clk) rst_n |-> model_run[out] <= 7)
+      else $error("tro_switch_sched: requests waited %0d responses at output %0d", model_run[out], out);
+    end
+  endgenerate
+
+endmodule
+
+bind tro_switch_sched tro_switch_sched_chk #(
+    .PATHS  (PATHS),
+    .BUNDLES(BUNDLES),
+    .SLOTS  (SLOTS)
+) u_tro_switch_sched_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bundle_init   (bundle_init),
+    .s_rel_valid   (s_rel_valid),
+    .s_rel_ready   (s_rel_ready),
+    .s_rel         (s_rel),
+    .out_room      (out_room),
+    .m_grant_valid (m_grant_valid),
+    .m_grant_ready (m_grant_ready),
+    .m_grant_desc  (m_grant_desc),
+    .backlog       (backlog),
+    .free_valid    (free_valid),
+    .fire          (fire),
+    .flow_grant    (flow_grant),
+    .flow_eligible (flow_eligible),
+    .flow_credit_ok(flow_credit_ok),
+    .flow_limit_ok (flow_limit_ok),
+    .out_grant     (out_grant),
+    .out_response  (out_response),
+    .grant_queue   (grant_queue),
+    .grant_slot    (grant_slot),
+    .grant_bsn     (grant_bsn),
+    .enqueue       (enqueue),
+    .out_count_reg (out_count_reg)
+);
