@@ -15,8 +15,6 @@ lint_off -rule SYMRSVDWORD
 
 // Units that are not built yet have their ports fixed and their outputs held
 // inactive, so their inputs are not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_link_tx.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_link_tx.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_replay_buffer.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_replay_buffer.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_esc_queue.v"

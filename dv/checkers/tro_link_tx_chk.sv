@@ -1,0 +1,338 @@
+`include "tro_defs.vh"
+
+// Link transmit handshakes, read ports, copy, frame order, PSN order and CRC
+module tro_link_tx_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         restart,
+    input logic                         tx_enable,
+    input logic                         s_desc_valid,
+    input logic                         s_desc_ready,
+    input logic [      `TRO_DESC_W-1:0] s_desc,
+    input logic                         s_replay_valid,
+    input logic                         s_replay_ready,
+    input logic [       `TRO_REF_W-1:0] s_replay_ref,
+    input logic [      `TRO_DESC_W-1:0] s_replay_desc,
+    input logic                         m_rd_req,
+    input logic [   `TRO_SLOT_ID_W-1:0] m_rd_slot,
+    input logic                         m_rd_grant,
+    input logic                         m_rd_valid,
+    input logic [      `TRO_BEAT_W-1:0] m_rd_data,
+    input logic                         m_rbus_req,
+    input logic [       `TRO_REF_W-1:0] m_rbus_ref,
+    input logic                         m_rbus_grant,
+    input logic                         m_rbus_valid,
+    input logic                         m_sent_valid,
+    input logic                         m_sent_new,
+    input logic [       `TRO_REF_W-1:0] m_sent_ref,
+    input logic [      `TRO_DESC_W-1:0] m_sent_desc,
+    input logic [       `TRO_PSN_W-1:0] next_psn,
+    input logic [ `TRO_REPLAY_ID_W-1:0] free_entry,
+    input logic                         m_copy_valid,
+    input logic [ `TRO_REPLAY_ID_W-1:0] m_copy_entry,
+    input logic [  `TRO_BEAT_IDX_W-1:0] m_copy_beat,
+    input logic [      `TRO_BEAT_W-1:0] m_copy_data,
+    input logic                         m_frame_valid,
+    input logic                         m_frame_ready,
+    input logic [  `TRO_BEAT_IDX_W-1:0] m_frame_beat,
+    input logic [`TRO_FRAME_BEAT_W-1:0] m_frame_data,
+    input logic                         stat_flit_tx,
+    input logic                         store_fill,
+    input logic                         replay_fill,
+    input logic                         store_owner,
+    input logic                         replay_owner
+);
+
+  localparam int WORDS = `TRO_STORE_BEATS;
+  localparam int BEAT_W = `TRO_FRAME_BEAT_W;
+  localparam int LAST_BEAT = `TRO_FRAME_BEATS - 1;
+  localparam int READ_DELAY = 2;
+  localparam int PSN_QUEUE_MAX = 2;
+  localparam logic [31:0] CRC_POLY = 32'hedb88320;
+
+  // Properties guard on sampled reset and restart rather than disable iff,
+  // whose condition is not sampled and misses the cycle that ends a restart
+  wire active = rst_n && !restart;
+  wire sending = active && tx_enable;
+  wire take_new = s_desc_valid && s_desc_ready;
+  wire take_replay = s_replay_valid && s_replay_ready;
+  wire frame_take = m_frame_valid && m_frame_ready;
+  wire frame_first = frame_take && (m_frame_beat == '0);
+  wire frame_last = frame_take && (m_frame_beat == LAST_BEAT);
+
+  // CRC-32 over frame bytes 0 to count-1, as zlib computes it
+  function automatic logic [31:0] crc32_bytes(input logic [`TRO_FRAME_BITS-1:0] frame,
+                                              input int count);
+    logic [31:0] crc;
+    crc = `TRO_CRC_INIT;
+    for (int j = 0; j < count; j++) begin
+      crc = crc ^ {24'b0, frame[8*j+:8]};
+      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ CRC_POLY : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  // Store read tracking: bit i of the schedule is a word due i cycles on
+  localparam int SCHED_W = READ_DELAY + WORDS;
+  localparam logic [SCHED_W-1:0] READ_WORDS = {WORDS{1'b1}} << (READ_DELAY - 1);
+  logic [SCHED_W-1:0] rd_sched;
+  logic [`TRO_BEAT_IDX_W-1:0] rd_word;
+  int rbus_owed;
+  wire rd_grant_taken = m_rd_req && m_rd_grant;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_sched  <= '0;
+      rd_word   <= '0;
+      rbus_owed <= 0;
+    end else begin
+      rd_sched <= (rd_sched >> 1) | (rd_grant_taken ? READ_WORDS : '0);
+      if (m_rd_valid) rd_word <= (rd_word == WORDS - 1) ? '0 : rd_word + 1'b1;
+      if (m_rbus_req && m_rbus_grant) rbus_owed <= WORDS;
+      else if (m_rbus_valid && rbus_owed > 0) rbus_owed <= rbus_owed - 1;
+    end
+  end
+
+  // PSNs taken and not yet on the line, and the frame being collected
+  logic [`TRO_PSN_W-1:0] psn_queue[$];
+  logic [`TRO_FRAME_BITS-1:0] frame_bits;
+  logic crc_bad;
+  logic psn_bad;
+  logic credit_bad;
+  logic psn_overflow;
+  logic last_credit_vc;
+  logic credit_seen;
+  logic [`TRO_HDR_W-1:0] first_header;
+  logic [`TRO_FRAME_BITS-1:0] whole;
+  always_ff @(posedge clk) begin
+    crc_bad <= 1'b0;
+    psn_bad <= 1'b0;
+    credit_bad <= 1'b0;
+    psn_overflow <= 1'b0;
+    if (!sending) begin
+      psn_queue.delete();
+      credit_seen <= 1'b0;
+    end else begin
+      if (frame_first) begin
+        first_header = m_frame_data[`TRO_HDR_W-1:0];
+        if (first_header[`TRO_HDR_KIND] == `TRO_KIND_DATA) begin
+          psn_bad <= psn_queue.size() == 0 || psn_queue[0] != first_header[`TRO_HDR_PSN];
+          if (psn_queue.size() > 0) void'(psn_queue.pop_front());
+        end else begin
+          psn_bad <= first_header[`TRO_HDR_PSN] !=
+              ((psn_queue.size() > 0) ? psn_queue[0] : next_psn);
+        end
+        credit_bad <= credit_seen && (first_header[`TRO_HDR_CREDIT_VC] == last_credit_vc);
+        last_credit_vc <= first_header[`TRO_HDR_CREDIT_VC];
+        credit_seen <= 1'b1;
+      end
+      if (m_sent_valid) begin
+        psn_queue.push_back(next_psn);
+        psn_overflow <= psn_queue.size() > PSN_QUEUE_MAX;
+      end
+    end
+
+    if (frame_take) begin
+      if (m_frame_beat == LAST_BEAT) begin
+        whole = frame_bits;
+        whole[BEAT_W*LAST_BEAT+:`TRO_FRAME_LAST_BEAT_W] = m_frame_data[`TRO_FRAME_LAST_BEAT_W-1:0];
+        crc_bad <= sending && crc32_bytes(whole, `TRO_CRC_COVER_BYTES) != whole[`TRO_CRC_LSB+:32];
+      end else begin
+        frame_bits[BEAT_W*m_frame_beat+:BEAT_W] <= m_frame_data;
+      end
+    end
+  end
+
+  // Idle in reset and restart. Reads already raised run on through a
+  // restart, so only reset silences them.
+  a_quiet_in_restart :
+  assert property (@(posedge clk)
+      !sending |-> !m_frame_valid && !s_desc_ready && !s_replay_ready && !m_sent_valid && !stat_flit_tx);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_rd_req && !m_rbus_req && !m_copy_valid);
+
+  // Taking flits
+  a_take_one :
+  assert property (@(posedge clk) active |-> !(take_new && take_replay));
+
+  a_replay_first :
+  assert property (@(posedge clk) active && s_replay_valid |-> !s_desc_ready);
+
+  a_sent_with_take :
+  assert property (@(posedge clk)
+      active |-> (m_sent_valid == (take_new || take_replay)) && (m_sent_new == take_new));
+
+  a_sent_new :
+  assert property (@(posedge clk)
+      active && take_new |-> m_sent_desc == s_desc && m_sent_ref[`TRO_REF_ENTRY] == free_entry);
+
+  a_sent_replay :
+  assert property (@(posedge clk)
+      active && take_replay |-> m_sent_desc == s_replay_desc && m_sent_ref == s_replay_ref);
+
+  a_take_enabled :
+  assert property (@(posedge clk) active && (take_new || take_replay) |-> tx_enable);
+
+  a_psn_queue_bound :
+  assert property (@(posedge clk) rst_n |-> !psn_overflow);
+
+  // Flit store read port
+  a_rd_req_held :
+  assert property (@(posedge clk) rst_n && m_rd_req && !m_rd_grant |=> !rst_n || m_rd_req);
+
+  a_rd_slot_stable :
+  assert property (@(posedge clk) rst_n && m_rd_req && !m_rd_grant |=> !rst_n || $stable(
+      m_rd_slot
+  ));
+
+  a_rd_grant_requested :
+  assert property (@(posedge clk) rst_n && m_rd_grant |-> m_rd_req);
+
+  a_rd_no_overlap :
+  assert property (@(posedge clk) rst_n && rd_grant_taken |-> ((rd_sched >> 1) & READ_WORDS) == '0);
+
+  a_rd_word_timing :
+  assert property (@(posedge clk) rst_n |-> m_rd_valid == rd_sched[0]);
+
+  // Copy of every store word, also through a restart
+  a_copy_follows_word :
+  assert property (@(posedge clk)
+      rst_n && m_rd_valid |=> !rst_n || (m_copy_valid && m_copy_beat == $past(
+      rd_word
+  ) && m_copy_data == $past(
+      m_rd_data
+  )));
+
+  a_copy_only_words :
+  assert property (@(posedge clk) rst_n && m_copy_valid |-> $past(m_rd_valid));
+
+  a_copy_entry_stable :
+  assert property (@(posedge clk)
+      rst_n && m_copy_valid && m_copy_beat != WORDS - 1 ##1 rst_n && m_copy_valid |-> $stable(
+      m_copy_entry
+  ));
+
+  // Replay data bus
+  a_rbus_req_held :
+  assert property (@(posedge clk) rst_n && m_rbus_req && !m_rbus_grant |=> !rst_n || m_rbus_req);
+
+  a_rbus_ref_stable :
+  assert property (@(posedge clk) rst_n && m_rbus_req && !m_rbus_grant |=> !rst_n || $stable(
+      m_rbus_ref
+  ));
+
+  a_rbus_grant_requested :
+  assert property (@(posedge clk) rst_n && m_rbus_grant |-> m_rbus_req);
+
+  a_rbus_one_read :
+  assert property (@(posedge clk) rst_n && m_rbus_req |-> rbus_owed == 0);
+
+  a_rbus_word_owed :
+  assert property (@(posedge clk) rst_n && m_rbus_valid |-> rbus_owed > 0);
+
+  a_one_fill_per_buffer :
+  assert property (@(posedge clk)
+      rst_n && store_fill && replay_fill |-> store_owner != replay_owner);
+
+  // Frame handshake and order
+  a_frame_valid_held :
+  assert property (@(posedge clk)
+      sending && m_frame_valid && !m_frame_ready |=> !sending || m_frame_valid);
+
+  a_frame_data_stable :
+  assert property (@(posedge clk) sending && m_frame_valid && !m_frame_ready |=> !sending || ($stable(
+      m_frame_beat
+  ) && $stable(
+      m_frame_data
+  )));
+
+  logic [`TRO_BEAT_IDX_W-1:0] expected_beat;
+  always_ff @(posedge clk) begin
+    if (!sending) expected_beat <= '0;
+    else if (frame_take) expected_beat <= m_frame_beat + 1'b1;
+  end
+
+  a_frame_beat_order :
+  assert property (@(posedge clk) sending && frame_take |-> m_frame_beat == expected_beat);
+
+  a_frame_last_beat_narrow :
+  assert property (@(posedge clk)
+      sending && frame_last |-> m_frame_data[BEAT_W-1:`TRO_FRAME_LAST_BEAT_W] == '0);
+
+  // Beats of a frame follow each other, and frames follow each other while
+  // the transmitter is on. The store delivers its words without gaps, so a
+  // frame never waits for its payload once it has started.
+  a_frame_no_gap :
+  assert property (@(posedge clk) sending && frame_take && !frame_last |=> !sending || m_frame_valid);
+
+  a_frames_back_to_back :
+  assert property (@(posedge clk) sending && frame_last ##1 sending |-> m_frame_valid);
+
+  a_frame_kind :
+  assert property (@(posedge clk)
+      sending && frame_first |-> m_frame_data[`TRO_HDR_KIND] inside {`TRO_KIND_DATA, `TRO_KIND_CONTROL});
+
+  // Flit counter pulses as a data flit's first beat is first offered
+  wire first_offered = m_frame_valid && (m_frame_beat == '0);
+  wire data_offered = first_offered && (m_frame_data[`TRO_HDR_KIND] == `TRO_KIND_DATA);
+
+  a_flit_count :
+  assert property (@(posedge clk) sending && stat_flit_tx |-> data_offered);
+
+  a_flit_counted :
+  assert property (@(posedge clk)
+      sending && !(m_frame_valid && !m_frame_ready) ##1 sending && data_offered |-> stat_flit_tx);
+
+  // Content
+  a_frame_crc :
+  assert property (@(posedge clk) rst_n |-> !crc_bad);
+
+  a_psn_order :
+  assert property (@(posedge clk) rst_n |-> !psn_bad);
+
+  a_credit_alternates :
+  assert property (@(posedge clk) rst_n |-> !credit_bad);
+
+endmodule
+
+bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .restart       (restart),
+    .tx_enable     (tx_enable),
+    .s_desc_valid  (s_desc_valid),
+    .s_desc_ready  (s_desc_ready),
+    .s_desc        (s_desc),
+    .s_replay_valid(s_replay_valid),
+    .s_replay_ready(s_replay_ready),
+    .s_replay_ref  (s_replay_ref),
+    .s_replay_desc (s_replay_desc),
+    .m_rd_req      (m_rd_req),
+    .m_rd_slot     (m_rd_slot),
+    .m_rd_grant    (m_rd_grant),
+    .m_rd_valid    (m_rd_valid),
+    .m_rd_data     (m_rd_data),
+    .m_rbus_req    (m_rbus_req),
+    .m_rbus_ref    (m_rbus_ref),
+    .m_rbus_grant  (m_rbus_grant),
+    .m_rbus_valid  (m_rbus_valid),
+    .m_sent_valid  (m_sent_valid),
+    .m_sent_new    (m_sent_new),
+    .m_sent_ref    (m_sent_ref),
+    .m_sent_desc   (m_sent_desc),
+    .next_psn      (next_psn),
+    .free_entry    (free_entry),
+    .m_copy_valid  (m_copy_valid),
+    .m_copy_entry  (m_copy_entry),
+    .m_copy_beat   (m_copy_beat),
+    .m_copy_data   (m_copy_data),
+    .m_frame_valid (m_frame_valid),
+    .m_frame_ready (m_frame_ready),
+    .m_frame_beat  (m_frame_beat),
+    .m_frame_data  (m_frame_data),
+    .stat_flit_tx  (stat_flit_tx),
+    .store_fill    (st_write),
+    .replay_fill   (rb_write),
+    .store_owner   (st_owner_reg),
+    .replay_owner  (rb_owner_reg)
+);
