@@ -153,7 +153,7 @@ The switch keeps the downstream credit G per output bundle and VC. A credit of p
 Flit store
 ~~~~~~~~~~
 
-``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``. The switch drops its queues for output b on either pulse and zeroes its outgoing BSNs and credits for b on ``bundle_init``. ``bundle_usable`` of b is high when b has an enabled path.
+``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule. ``bundle_usable`` of b is high when b has an enabled path.
 
 Soft decoding
 ~~~~~~~~~~~~~
