@@ -1,0 +1,265 @@
+`include "tro_defs.vh"
+
+// Assertions of the soft flit check: frames taken whole, the store write
+// port, and exactly one event per result in order
+module tro_soft_rx_chk #(
+    parameter int PATHS    = 8,
+    parameter int DECODERS = 2
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                  DECODERS-1:0] s_out_valid,
+    input logic [                  DECODERS-1:0] s_out_ready,
+    input logic [  DECODERS*`TRO_BEAT_IDX_W-1:0] s_out_beat,
+    input logic [DECODERS*`TRO_FRAME_BEAT_W-1:0] s_out_data,
+    input logic [  DECODERS*`TRO_SOFT_TAG_W-1:0] s_out_tag,
+    input logic [                  DECODERS-1:0] s_out_ok,
+    input logic                                  m_wr_req,
+    input logic                                  m_wr_grant,
+    input logic [            `TRO_SLOT_ID_W-1:0] m_wr_slot,
+    input logic                                  m_wr_valid,
+    input logic [               `TRO_BEAT_W-1:0] m_wr_data,
+    input logic                                  m_commit_valid,
+    input logic                                  m_commit_keep,
+    input logic [            `TRO_SLOT_ID_W-1:0] m_commit_slot,
+    input logic                                  m_commit_done,
+    input logic [            `TRO_OUTCOME_W-1:0] m_commit_outcome,
+    input logic [                     PATHS-1:0] event_valid,
+    input logic [         `TRO_SOFT_EVENT_W-1:0] event_data,
+    input logic [                     PATHS-1:0] stat_crc_error,
+    input logic [                     PATHS-1:0] stat_flit_rx,
+    input logic [                     PATHS-1:0] stat_soft_ok,
+    input logic [                     PATHS-1:0] stat_soft_fail
+);
+
+  localparam int BEATS = `TRO_FRAME_BEATS;
+  localparam int FRAME_BEAT_W = `TRO_FRAME_BEAT_W;
+  localparam int TAG_W = `TRO_SOFT_TAG_W;
+  localparam int BEAT_W = `TRO_BEAT_IDX_W;
+  localparam int WORDS = `TRO_STORE_BEATS;
+  localparam int RESULTS = 2;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    bit ok;
+    logic [BEATS*FRAME_BEAT_W-1:0] frame;
+  } result_t;
+
+  result_t results[$];
+  result_t open_result;
+  int open_source;
+  int next_beat;
+  int write_words;
+  int words_left;
+  bit granted;
+  bit outcome_seen;
+  logic [`TRO_OUTCOME_W-1:0] outcome;
+  logic [`TRO_SLOT_ID_W-1:0] grant_slot;
+  logic [DECODERS-1:0] take;
+
+  assign take = s_out_valid & s_out_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      results.delete();
+      open_source = -1;
+      next_beat = 0;
+      write_words = 0;
+      words_left = 0;
+      granted = 0;
+      outcome_seen = 0;
+    end else begin
+      // Frame beats, one decoder at a time and in order
+      for (int d = 0; d < DECODERS; d++) begin
+        if (take[d]) begin
+          int beat;
+          beat = int'(s_out_beat[d*BEAT_W+:BEAT_W]);
+          if (open_source < 0) begin
+            a_frame_starts :
+            assert (beat == 0)
+            else $error("tro_soft_rx: frame from decoder %0d starts at beat %0d", d, beat);
+            open_source = d;
+            open_result.tag = s_out_tag[d*TAG_W+:TAG_W];
+            open_result.ok = s_out_ok[d];
+            next_beat = 0;
+          end
+          a_frame_source :
+          assert (open_source == d)
+          else $error("tro_soft_rx: beat from decoder %0d inside a frame of %0d", d, open_source);
+          a_frame_order :
+          assert (beat == next_beat)
+          else $error("tro_soft_rx: beat %0d taken, %0d expected", beat, next_beat);
+          open_result.frame[beat*FRAME_BEAT_W+:FRAME_BEAT_W] = s_out_data[d*FRAME_BEAT_W+:FRAME_BEAT_W];
+          next_beat++;
+          if (beat == BEATS - 1) begin
+            results.push_back(open_result);
+            open_source = -1;
+          end
+        end
+      end
+
+      a_results_bound :
+      assert (results.size() <= RESULTS)
+      else $error("tro_soft_rx: %0d results held", results.size());
+
+      // Store write port
+      if (m_wr_valid) begin
+        a_write_expected :
+        assert (words_left > 0 && results.size() > 0)
+        else $error("tro_soft_rx: store word outside a granted write");
+        if (results.size() > 0) begin
+          a_write_data :
+          assert (m_wr_data == results[0].frame[`TRO_PAYLOAD_LSB+write_words*`TRO_BEAT_W+:`TRO_BEAT_W])
+          else $error("tro_soft_rx: store word %0d differs from the frame", write_words);
+          a_write_head :
+          assert (results[0].ok)
+          else $error("tro_soft_rx: failed decode written to the store");
+        end
+        write_words++;
+        words_left--;
+      end else begin
+        a_write_steady :
+        assert (words_left == 0)
+        else $error("tro_soft_rx: gap in the store words");
+      end
+      if (m_wr_grant && m_wr_req) begin
+        granted = 1;
+        grant_slot = m_wr_slot;
+        write_words = 0;
+        words_left = WORDS;
+      end
+      if (m_commit_valid) begin
+        a_commit_granted :
+        assert (granted && m_commit_slot == grant_slot && m_commit_keep)
+        else $error("tro_soft_rx: commit without its grant or slot");
+      end
+      if (m_commit_valid && m_commit_done) begin
+        outcome_seen = 1;
+        outcome = m_commit_outcome;
+      end
+
+      // Events, one per result in order
+      if (|event_valid) begin
+        a_event_result :
+        assert (results.size() > 0)
+        else $error("tro_soft_rx: event without a result");
+        if (results.size() > 0) begin
+          result_t head;
+          head = results[0];
+          a_event_path :
+          assert (event_valid == PATHS'(1) << head.tag[TAG_W-1-:3])
+          else
+            $error(
+                "tro_soft_rx: event to %b, result of path %0d", event_valid, head.tag[TAG_W-1-:3]
+            );
+          a_event_arrival :
+          assert (event_data[`TRO_SOFT_ARRIVAL] == head.tag[`TRO_ARRIVAL_W-1:0])
+          else
+            $error(
+                "tro_soft_rx: event arrival %0d, result %0d",
+                event_data[`TRO_SOFT_ARRIVAL],
+                head.tag[`TRO_ARRIVAL_W-1:0]
+            );
+          a_event_ok :
+          assert (event_data[`TRO_SOFT_OK] == head.ok)
+          else $error("tro_soft_rx: event OK %0d, decoder %0d", event_data[`TRO_SOFT_OK], head.ok);
+          a_event_after_outcome :
+          assert (!event_data[`TRO_SOFT_DATA] ||
+                  (outcome_seen && outcome != `TRO_OUTCOME_BEYOND && words_left == 0 &&
+                   write_words == WORDS))
+          else $error("tro_soft_rx: data event before its store outcome");
+          a_event_data_psn :
+          assert (!event_data[`TRO_SOFT_DATA] ||
+                  event_data[`TRO_SOFT_PSN] == head.frame[`TRO_HDR_PSN] &&
+                  event_data[`TRO_SOFT_EPOCH] == head.frame[`TRO_HDR_EPOCH])
+          else $error("tro_soft_rx: event PSN or epoch differs from the header");
+          a_stored_has_event_data :
+          assert (!(granted && outcome_seen && outcome != `TRO_OUTCOME_BEYOND) ||
+                  event_data[`TRO_SOFT_DATA])
+          else $error("tro_soft_rx: stored flit without DATA in its event");
+          results.pop_front();
+        end
+        granted = 0;
+        outcome_seen = 0;
+        write_words = 0;
+      end
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !(|s_out_ready) && !m_wr_req && !m_wr_valid &&
+      !m_commit_valid && !(|event_valid))
+  else $error("tro_soft_rx: transfer offered in reset");
+
+  a_ready_one :
+  assert property (@(posedge clk) rst_n |-> $onehot0(s_out_ready))
+  else $error("tro_soft_rx: two decoders ready at once");
+
+  a_event_one :
+  assert property (@(posedge clk) rst_n |-> $onehot0(event_valid))
+  else $error("tro_soft_rx: two events in one cycle");
+
+  a_request_held :
+  assert property (@(posedge clk) rst_n && m_wr_req && !m_wr_grant |=> !rst_n || m_wr_req)
+  else $error("tro_soft_rx: store request dropped before its grant");
+
+  a_request_ends :
+  assert property (@(posedge clk) rst_n && m_wr_req && m_wr_grant |=> !rst_n || !m_wr_req)
+  else $error("tro_soft_rx: store request held after its grant");
+
+  a_words_follow_grant :
+  assert property (@(posedge clk) rst_n && m_wr_req && m_wr_grant |=> !rst_n || m_wr_valid [* 6])
+  else $error("tro_soft_rx: store words not in the six cycles after the grant");
+
+  a_commit_held :
+  assert property (@(posedge clk) rst_n && m_commit_valid && !m_commit_done |=> !rst_n ||
+      (m_commit_valid && $stable(
+      m_commit_slot
+  )))
+  else $error("tro_soft_rx: commit dropped before done");
+
+  a_commit_once :
+  assert property (@(posedge clk) rst_n && m_commit_valid && m_commit_done |=> !rst_n || !m_commit_valid)
+  else $error("tro_soft_rx: commit held after done");
+
+  a_stats_with_event :
+  assert property (@(posedge clk) rst_n |-> (stat_soft_ok | stat_soft_fail) == event_valid &&
+      (stat_soft_ok & stat_soft_fail) == '0 && (stat_crc_error & ~stat_soft_ok) == '0)
+  else $error("tro_soft_rx: result counters out of step with the event");
+
+  a_flit_rx_data :
+  assert property (@(posedge clk) rst_n && (|stat_flit_rx) |-> stat_flit_rx == event_valid &&
+      event_data[`TRO_SOFT_DATA])
+  else $error("tro_soft_rx: flit counted without a data event");
+
+endmodule
+
+bind tro_soft_rx tro_soft_rx_chk #(
+    .PATHS   (PATHS),
+    .DECODERS(DECODERS)
+) u_tro_soft_rx_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_out_valid     (s_out_valid),
+    .s_out_ready     (s_out_ready),
+    .s_out_beat      (s_out_beat),
+    .s_out_data      (s_out_data),
+    .s_out_tag       (s_out_tag),
+    .s_out_ok        (s_out_ok),
+    .m_wr_req        (m_wr_req),
+    .m_wr_grant      (m_wr_grant),
+    .m_wr_slot       (m_wr_slot),
+    .m_wr_valid      (m_wr_valid),
+    .m_wr_data       (m_wr_data),
+    .m_commit_valid  (m_commit_valid),
+    .m_commit_keep   (m_commit_keep),
+    .m_commit_slot   (m_commit_slot),
+    .m_commit_done   (m_commit_done),
+    .m_commit_outcome(m_commit_outcome),
+    .event_valid     (event_valid),
+    .event_data      (event_data),
+    .stat_crc_error  (stat_crc_error),
+    .stat_flit_rx    (stat_flit_rx),
+    .stat_soft_ok    (stat_soft_ok),
+    .stat_soft_fail  (stat_soft_fail)
+);
