@@ -131,7 +131,7 @@ A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer, and for a new flit only while ``room_new`` of its replay buffer is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``{free_entry, path}`` for a new flit, whose generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
+Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer. The multipath scheduler offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``{free_entry, path}`` for a new flit, whose generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
@@ -146,7 +146,7 @@ A marked entry raises ``m_replay_req`` with its reference and descriptor, held u
 Multipath scheduler and switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. An offer may be withdrawn, and made again to another path, in a cycle in which its path is no longer usable. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new``.
+The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle, with the path chosen for it. An offer may be withdrawn, and made again to another path, in a cycle in which its path is no longer usable, its ``room_new`` is low, a replay waits for that path, or its bundle is dropped. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
 
 The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
 

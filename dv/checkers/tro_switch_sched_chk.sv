@@ -1,6 +1,6 @@
 `include "tro_defs.vh"
 
-// Checker for tro_switch_sched: handshakes, queue order, BSN rules and priority.
+// Checker for tro_switch_sched: handshakes, queue order, BSN rules, priority and drops.
 // Properties take rst_n as sampled because the reset is synchronous.
 module tro_switch_sched_chk #(
     parameter PATHS   = 8,
@@ -10,6 +10,7 @@ module tro_switch_sched_chk #(
     input logic                                  clk,
     input logic                                  rst_n,
     input logic [BUNDLES-1:0]                    bundle_init,
+    input logic [BUNDLES-1:0]                    bundle_flush,
     input logic                                  s_rel_valid,
     input logic                                  s_rel_ready,
     input logic [`TRO_RELEASE_W-1:0]             s_rel,
@@ -32,7 +33,7 @@ module tro_switch_sched_chk #(
     input logic [`TRO_SLOT_ID_W-1:0]             grant_slot,
     input logic [`TRO_BSN_W-1:0]                 grant_bsn,
     input logic                                  enqueue,
-    input logic [1:0]                            out_count_reg
+    input logic [1:0]                            out_valid_reg
 );
 
   localparam int Vcs = `TRO_VCS;
@@ -47,7 +48,20 @@ module tro_switch_sched_chk #(
   assign rel_queue = {s_rel[`TRO_RELEASE_OUT_BUNDLE], s_rel[`TRO_RELEASE_VC], s_rel[`TRO_RELEASE_IN_BUNDLE]};
 
   // Reference queues of slots, and the next BSN per output bundle and VC
+  typedef struct packed {
+    logic [`TRO_BUNDLE_ID_W-1:0] bundle;
+    logic [`TRO_BSN_W-1:0]       bsn;
+    logic                        vc;
+    logic [`TRO_SLOT_ID_W-1:0]   slot;
+  } grant_t;
+
+  logic [BUNDLES-1:0] bundle_drop;
+  assign bundle_drop = bundle_init | bundle_flush;
+
   int unsigned model_queue[Queues][$];
+  grant_t model_out[$];
+  logic [BUNDLES-1:0] model_pending;
+  logic out_ok;
   int unsigned model_bsn[Flows];
   int model_run[BUNDLES];
   logic [BUNDLES-1:0] queue_order_ok;
@@ -58,6 +72,7 @@ module tro_switch_sched_chk #(
     order_ok <= 1'b1;
     bsn_ok   <= 1'b1;
     if (!rst_n) begin
+      model_out.delete();
       for (int q = 0; q < Queues; q++) model_queue[q].delete();
       for (int f = 0; f < Flows; f++) model_bsn[f] = 0;
       for (int o = 0; o < BUNDLES; o++) model_run[o] = 0;
@@ -72,17 +87,40 @@ module tro_switch_sched_chk #(
         model_bsn[grant_queue[4:2]] = (model_bsn[grant_queue[4:2]] + 1) % 1024;
       end
       if (enqueue) model_queue[rel_queue].push_back(rel_slot);
+
+      // Output buffer: a grant leaves when taken or when its bundle is dropped
+      if (m_grant_valid && m_grant_ready && model_out.size() > 0) void'(model_out.pop_front());
+      for (int i = model_out.size() - 1; i >= 0; i--) begin
+        if (bundle_drop[model_out[i].bundle]) model_out.delete(i);
+      end
+      if (fire) model_out.push_back({grant_queue[4:3], grant_bsn, grant_queue[2], grant_slot});
+
       for (int o = 0; o < BUNDLES; o++) begin
         if (fire && out_grant[o]) begin
           model_run[o] = (out_response[o] && flow_eligible[o*Vcs]) ? model_run[o] + 1 : 0;
         end
-        if (bundle_init[o]) begin
+        if (bundle_drop[o]) begin
           for (int q = o * Vcs * BUNDLES; q < (o + 1) * Vcs * BUNDLES; q++) model_queue[q].delete();
+          model_run[o] = 0;
+        end
+        if (bundle_init[o]) begin
           model_bsn[o*Vcs]   = 0;
           model_bsn[o*Vcs+1] = 0;
-          model_run[o]       = 0;
         end
       end
+    end
+  end
+
+  // Output buffer against its model
+  always_comb begin
+    model_pending = '0;
+    foreach (model_out[i]) model_pending[model_out[i].bundle] = 1'b1;
+    if (model_out.size() == 0) begin
+      out_ok = !m_grant_valid;
+    end else begin
+      out_ok = m_grant_valid && m_grant_desc[`TRO_DESC_BUNDLE] == model_out[0].bundle
+          && m_grant_desc[`TRO_DESC_BSN] == model_out[0].bsn && m_grant_desc[`TRO_DESC_VC] == model_out[0].vc
+          && m_grant_desc[`TRO_DESC_SLOT] == model_out[0].slot;
     end
   end
 
@@ -106,18 +144,28 @@ module tro_switch_sched_chk #(
   )))
   else $error("tro_switch_sched: release withdrawn before it was taken");
 
+  // A grant may only go untaken when its bundle is initialized or flushed
   a_grant_held :
-  assert property (@(posedge clk) rst_n && m_grant_valid && !m_grant_ready |=> !rst_n || (m_grant_valid && $stable(
+  assert property (@(posedge clk) rst_n && m_grant_valid && !m_grant_ready
+      && !bundle_drop[m_grant_desc[`TRO_DESC_BUNDLE]] |=> !rst_n || (m_grant_valid && $stable(
       m_grant_desc
   )))
   else $error("tro_switch_sched: grant dropped before it was taken");
+
+  a_grant_buffer :
+  assert property (@(posedge clk) rst_n |-> out_ok)
+  else $error("tro_switch_sched: output buffer differs from the grants made, taken and dropped");
+
+  a_grant_dropped :
+  assert property (@(posedge clk) rst_n && fire |-> (out_grant & bundle_drop) == '0)
+  else $error("tro_switch_sched: grant to a bundle dropped in the same cycle");
 
   a_grant_one :
   assert property (@(posedge clk) rst_n |-> $onehot0(flow_grant) && $onehot0(out_grant & {BUNDLES{fire}}))
   else $error("tro_switch_sched: more than one grant in a cycle");
 
   a_grant_space :
-  assert property (@(posedge clk) rst_n && fire |-> out_count_reg != 2'd2)
+  assert property (@(posedge clk) rst_n && fire |-> out_valid_reg != 2'b11)
   else $error("tro_switch_sched: grant with the output buffer full");
 
   a_grant_allowed :
@@ -127,6 +175,11 @@ module tro_switch_sched_chk #(
   a_grant_room :
   assert property (@(posedge clk) rst_n && fire |-> (out_grant & ~out_room) == '0)
   else $error("tro_switch_sched: grant to an output without room");
+
+  // One grant at most per output between the switch and the holding register
+  a_grant_pending :
+  assert property (@(posedge clk) rst_n && fire |-> (out_grant & model_pending) == '0)
+  else $error("tro_switch_sched: grant to an output that has one in the output buffer");
 
   a_queue_order :
   assert property (@(posedge clk) rst_n |-> order_ok)
@@ -165,6 +218,7 @@ bind tro_switch_sched tro_switch_sched_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .bundle_init   (bundle_init),
+    .bundle_flush  (bundle_flush),
     .s_rel_valid   (s_rel_valid),
     .s_rel_ready   (s_rel_ready),
     .s_rel         (s_rel),
@@ -185,5 +239,5 @@ bind tro_switch_sched tro_switch_sched_chk #(
     .grant_slot    (grant_slot),
     .grant_bsn     (grant_bsn),
     .enqueue       (enqueue),
-    .out_count_reg (out_count_reg)
+    .out_valid_reg (out_valid_reg)
 );

@@ -1,8 +1,9 @@
 `include "tro_defs.vh"
 
-// Multipath scheduler. Each grant from the switch is offered to one path of
-// its output bundle, picked by smooth weighted round robin among the usable
-// paths with room for a new flit. Replay requests of marked data entries are
+// Multipath scheduler. Each grant from the switch waits in the holding
+// register of its output bundle and is offered to one path of that bundle,
+// picked by smooth weighted round robin among the usable paths with room for
+// a new flit. The held grants share one offer bus in round robin. Replay requests of marked data entries are
 // offered, one at a time, to the healthiest usable path of the bundle other
 // than the original, to the original when no other is usable, and wake a
 // standby path when it is the only alternate.
@@ -13,6 +14,7 @@ module tro_multipath_sched #(
     input  wire                                  clk,
     input  wire                                  rst_n,
     input  wire [PATHS*`TRO_BUNDLE_ID_W-1:0]     cfg_path_bundle,
+    input  wire [BUNDLES-1:0]                    bundle_init,
 
     // Path state from the path manager and the paths
     input  wire [PATHS*`TRO_WEIGHT_W-1:0]        path_weight,
@@ -75,19 +77,14 @@ module tro_multipath_sched #(
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Saturating signed add of the score and a signed step
-    function [SCORE_W-1:0] score_add;
-        input [SCORE_W-1:0] score;
-        input [SCORE_W-1:0] step;
-        reg   [SCORE_W-1:0] sum;
+    // Score held to its signed range
+    function [SCORE_W-1:0] score_clamp;
+        input [SCORE_W:0] wide;
         begin
-            sum = score + step;
-            if (!score[SCORE_W-1] && !step[SCORE_W-1] && sum[SCORE_W-1]) begin
-                score_add = SCORE_MAX;
-            end else if (score[SCORE_W-1] && step[SCORE_W-1] && !sum[SCORE_W-1]) begin
-                score_add = SCORE_MIN;
+            if (wide[SCORE_W] != wide[SCORE_W-1]) begin
+                score_clamp = wide[SCORE_W] ? SCORE_MIN : SCORE_MAX;
             end else begin
-                score_add = sum;
+                score_clamp = wide[SCORE_W-1:0];
             end
         end
     endfunction
@@ -116,128 +113,6 @@ module tro_multipath_sched #(
         end
     end
 
-    // Room per output bundle
-    reg  [BUNDLES-1:0]  bundle_room;
-
-    always @* begin : room
-        integer b;
-        integer p;
-
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            bundle_room[b] = 1'b0;
-            for (p = 0; p < PATHS; p = p + 1) begin
-                if ((path_bundle[p] == b[BUNDLE_W-1:0]) && path_usable[p] && room_new[p]) begin
-                    bundle_room[b] = 1'b1;
-                end
-            end
-        end
-    end
-
-    assign out_room = bundle_room;
-
-    // New flit offer
-    reg                 offer_valid_reg;
-    reg  [PATHS-1:0]    offer_path_reg;
-    reg  [DESC_W-1:0]   offer_desc_reg;
-
-    assign m_desc_valid = offer_path_reg & path_usable & {PATHS{rst_n}};
-    assign m_desc = offer_desc_reg;
-
-    wire                offer_taken = |(m_desc_valid & m_desc_ready);
-    wire                offer_held = offer_valid_reg && !offer_taken;
-
-    // An offer whose path is no longer usable is withdrawn and made again
-    wire                offer_move = offer_held && !(|(offer_path_reg & path_usable));
-
-    assign s_grant_ready = rst_n && run_reg && !offer_held;
-
-    wire                grant_take = s_grant_valid && s_grant_ready;
-    wire                choose = grant_take || offer_move;
-    wire [DESC_W-1:0]   choose_desc = offer_held ? offer_desc_reg : s_grant_desc;
-    wire [BUNDLE_W-1:0] choose_bundle = desc_bundle(choose_desc);
-
-    // Smooth weighted round robin: every candidate gains its weight, and the
-    // one with the highest score, which is picked, loses the candidates' total
-    reg  [SCORE_W-1:0]  score_reg   [0:PATHS-1];
-    reg  [PATHS-1:0]    candidate;
-    reg  [PATHS-1:0]    pick;
-    reg  [SUM_W-1:0]    total;
-    reg  [PATHS*PATHS-1:0] score_beats;
-
-    always @* begin : score_order
-        integer p;
-        integer other;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            for (other = 0; other < PATHS; other = other + 1) begin
-                if (other == p) begin
-                    score_beats[p*PATHS+other] = 1'b1;
-                end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
-                    score_beats[p*PATHS+other] = (p < other);
-                end else begin
-                    score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
-                end
-            end
-        end
-    end
-
-    always @* begin : new_choice
-        integer p;
-        integer other;
-
-        total = {SUM_W{1'b0}};
-        for (p = 0; p < PATHS; p = p + 1) begin
-            candidate[p] = (path_bundle[p] == choose_bundle) && path_usable[p] && room_new[p];
-            if (candidate[p]) begin
-                total = total + {{(SUM_W - WEIGHT_W) {1'b0}}, weight[p]};
-            end
-        end
-        for (p = 0; p < PATHS; p = p + 1) begin
-            pick[p] = candidate[p];
-            for (other = 0; other < PATHS; other = other + 1) begin
-                if (candidate[other] && !score_beats[p*PATHS+other]) begin
-                    pick[p] = 1'b0;
-                end
-            end
-        end
-    end
-
-    always @(posedge clk) begin : score_update
-        integer p;
-        reg [SCORE_W-1:0] step;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            step = {SCORE_W{1'b0}};
-            if (choose && candidate[p]) begin
-                step = {{(SCORE_W - WEIGHT_W) {1'b0}}, weight[p]};
-                if (pick[p]) begin
-                    step = step - {{(SCORE_W - SUM_W) {1'b0}}, total};
-                end
-            end
-            if (!rst_n || !path_usable[p]) begin
-                score_reg[p] <= {SCORE_W{1'b0}};
-            end else begin
-                score_reg[p] <= score_add(score_reg[p], step);
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            offer_valid_reg <= 1'b0;
-            offer_path_reg <= {PATHS{1'b0}};
-        end else if (choose) begin
-            offer_valid_reg <= 1'b1;
-            offer_path_reg <= pick;
-        end else if (offer_taken) begin
-            offer_valid_reg <= 1'b0;
-            offer_path_reg <= {PATHS{1'b0}};
-        end
-        if (grant_take) begin
-            offer_desc_reg <= s_grant_desc;
-        end
-    end
-
     // Replay target of each requester
     reg  [PATHS*PATHS-1:0] weight_beats;
 
@@ -258,9 +133,8 @@ module tro_multipath_sched #(
         end
     end
 
-    reg  [PATHS*PATHS-1:0] replay_target;
+    reg  [PATHS*PATHS-1:0] target_now;
     reg  [PATHS*PATHS-1:0] replay_wake;
-    reg  [PATHS-1:0]    replay_ready;
 
     always @* begin : replay_choice
         integer r;
@@ -297,13 +171,37 @@ module tro_multipath_sched #(
             first_parked = parked & (~parked + 1'b1);
 
             if (|alternate) begin
-                replay_target[r*PATHS+:PATHS] = best;
+                target_now[r*PATHS+:PATHS] = best;
                 replay_wake[r*PATHS+:PATHS] = {PATHS{1'b0}};
             end else begin
-                replay_target[r*PATHS+:PATHS] = home;
+                target_now[r*PATHS+:PATHS] = home;
                 replay_wake[r*PATHS+:PATHS] = first_parked & {PATHS{s_replay_req[r]}};
             end
-            replay_ready[r] = s_replay_req[r] && (|(replay_target[r*PATHS+:PATHS] & room_replay));
+        end
+    end
+
+    // Targets are registered, which keeps the choice off the new-flit offer.
+    // A request is loaded from its second cycle on, once its target is known.
+    // A request is new when it rises or follows a grant.
+    reg  [PATHS*PATHS-1:0] replay_target;
+    reg  [PATHS-1:0]    replay_seen_reg;
+    reg  [PATHS-1:0]    replay_ready;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            replay_seen_reg <= {PATHS{1'b0}};
+        end else begin
+            replay_seen_reg <= s_replay_req & ~s_replay_grant;
+        end
+        replay_target <= target_now;
+    end
+
+    always @* begin : replay_due
+        integer r;
+
+        for (r = 0; r < PATHS; r = r + 1) begin
+            replay_ready[r] = s_replay_req[r] && replay_seen_reg[r]
+                && (|(replay_target[r*PATHS+:PATHS] & room_replay & path_usable));
         end
     end
 
@@ -391,5 +289,265 @@ module tro_multipath_sched #(
     end
 
     assign wake_req = wake_reg & {PATHS{rst_n}};
+
+    // Path to bundle map, decoded into registers because it is static
+    // while the bundle carries traffic and sits early on every choice
+    reg  [PATHS-1:0]    bundle_paths [0:BUNDLES-1];
+    reg  [BUNDLES-1:0]  path_member  [0:PATHS-1];
+    reg  [PATHS*PATHS-1:0] same_bundle;
+
+    always @(posedge clk) begin : bundle_map
+        integer b;
+        integer p;
+        integer other;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            for (p = 0; p < PATHS; p = p + 1) begin
+                bundle_paths[b][p] <= (path_bundle[p] == b[BUNDLE_W-1:0]);
+                path_member[p][b] <= (path_bundle[p] == b[BUNDLE_W-1:0]);
+            end
+        end
+        for (p = 0; p < PATHS; p = p + 1) begin
+            for (other = 0; other < PATHS; other = other + 1) begin
+                same_bundle[p*PATHS+other] <= (path_bundle[p] == path_bundle[other]);
+            end
+        end
+    end
+
+    // Paths open to a new flit, and paths kept for a replay. A path is kept
+    // while a requested replay would go on it, so that a marked entry goes
+    // ahead of any new flit there, also in the cycle its offer is loaded.
+    wire [PATHS-1:0]    path_open = path_usable & room_new;
+    reg  [PATHS-1:0]    replay_block;
+
+    // In the first cycle of a request its target is not known yet, so every
+    // path of the requester's bundle is kept.
+    always @* begin : replay_keep
+        integer r;
+
+        replay_block = replay_path_reg;
+        for (r = 0; r < PATHS; r = r + 1) begin
+            if (s_replay_req[r] && replay_seen_reg[r]) begin
+                replay_block = replay_block | replay_target[r*PATHS+:PATHS];
+            end else if (s_replay_req[r]) begin
+                replay_block = replay_block | same_bundle[r*PATHS+:PATHS];
+            end
+        end
+    end
+
+    // Room per output bundle
+    reg  [BUNDLES-1:0]  bundle_room;
+
+    always @* begin : room
+        integer b;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            bundle_room[b] = |(bundle_paths[b] & path_open);
+        end
+    end
+
+    // One held grant per output bundle with its chosen path
+    reg  [BUNDLES-1:0]  hold_valid_reg;
+    reg  [DESC_W-1:0]   hold_desc_reg [0:BUNDLES-1];
+    reg  [PATHS-1:0]    hold_path_reg [0:BUNDLES-1];
+
+    // Shared offer bus: the bundle shown last cycle and not taken, and the
+    // round-robin priority
+    reg  [BUNDLES-1:0]  offer_lock_reg;
+    reg  [BUNDLES-1:0]  offer_mask_reg;
+
+    // A held grant is dropped in the cycle its bundle is initialized or
+    // flushed, so it is neither offered nor taken then
+    reg  [BUNDLES-1:0]  hold_ready;
+    reg  [BUNDLES-1:0]  hold_stuck;
+
+    always @* begin : hold_state
+        integer b;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            hold_ready[b] = hold_valid_reg[b] && !bundle_init[b]
+                && (|(hold_path_reg[b] & path_open));
+            hold_stuck[b] = hold_valid_reg[b] && !bundle_init[b]
+                && !(|(hold_path_reg[b] & path_open));
+        end
+    end
+
+    // Bundle on the bus: the shown offer stays while its path is open
+    wire [BUNDLES-1:0]  rr_masked = hold_ready & offer_mask_reg;
+    wire [BUNDLES-1:0]  rr_pick = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
+        : (hold_ready & (~hold_ready + 1'b1));
+    wire [BUNDLES-1:0]  offer_select = (|(offer_lock_reg & hold_ready)) ? offer_lock_reg : rr_pick;
+
+    reg  [PATHS-1:0]    select_path;
+    reg  [DESC_W-1:0]   select_desc;
+
+    always @* begin : offer_mux
+        integer b;
+
+        select_path = {PATHS{1'b0}};
+        select_desc = {DESC_W{1'b0}};
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            if (offer_select[b]) begin
+                select_path = select_path | hold_path_reg[b];
+                select_desc = select_desc | hold_desc_reg[b];
+            end
+        end
+    end
+
+    assign m_desc_valid = select_path & path_open & ~replay_block & {PATHS{rst_n}};
+    assign m_desc = select_desc;
+
+    wire                offer_shown = |m_desc_valid;
+    wire                offer_taken = |(m_desc_valid & m_desc_ready);
+    wire [BUNDLES-1:0]  hold_go = offer_select & {BUNDLES{offer_taken}};
+    wire [BUNDLES-1:0]  hold_free = ~hold_valid_reg | hold_go | bundle_init;
+
+    assign out_room = bundle_room & hold_free;
+
+    // The switch grants a bundle only while out_room is high, so every grant
+    // finds its holding register free and ready need not look at it
+    wire [BUNDLE_W-1:0] grant_bundle = desc_bundle(s_grant_desc);
+
+    assign s_grant_ready = rst_n && run_reg;
+
+    wire                grant_take = s_grant_valid && s_grant_ready;
+    reg  [BUNDLES-1:0]  hold_write;
+    reg  [BUNDLES-1:0]  choose;
+    reg  [PATHS-1:0]    choose_path;
+
+    // A path is chosen when a grant arrives, and again when the chosen path
+    // is no longer open
+    always @* begin : choose_bundle
+        integer b;
+        integer p;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            hold_write[b] = grant_take && (grant_bundle == b[BUNDLE_W-1:0]) && !bundle_init[b];
+            choose[b] = hold_write[b] || hold_stuck[b];
+        end
+        for (p = 0; p < PATHS; p = p + 1) begin
+            choose_path[p] = |(choose & path_member[p]);
+        end
+    end
+
+    // Smooth weighted round robin per bundle: every open path of the bundle
+    // gains its weight, and the one with the highest score, which is picked,
+    // loses the bundle's total. Bundles have their own paths, so all four
+    // choices are made at once.
+    reg  [SCORE_W-1:0]  score_reg   [0:PATHS-1];
+    reg  [PATHS-1:0]    pick;
+    reg  [SUM_W-1:0]    total       [0:BUNDLES-1];
+    reg  [PATHS*PATHS-1:0] score_beats;
+
+    always @* begin : score_order
+        integer p;
+        integer other;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            for (other = 0; other < PATHS; other = other + 1) begin
+                if (other == p) begin
+                    score_beats[p*PATHS+other] = 1'b1;
+                end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
+                    score_beats[p*PATHS+other] = (p < other);
+                end else begin
+                    score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
+                end
+            end
+        end
+    end
+
+    always @* begin : new_choice
+        integer b;
+        integer p;
+        integer other;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            total[b] = {SUM_W{1'b0}};
+            for (p = 0; p < PATHS; p = p + 1) begin
+                if (bundle_paths[b][p] && path_open[p]) begin
+                    total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, weight[p]};
+                end
+            end
+        end
+        for (p = 0; p < PATHS; p = p + 1) begin
+            pick[p] = path_open[p];
+            for (other = 0; other < PATHS; other = other + 1) begin
+                if (path_open[other] && same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
+                    pick[p] = 1'b0;
+                end
+            end
+        end
+    end
+
+    // The gain is formed from registers and the weight, and the total is
+    // taken off it in parallel, because the total comes late
+    reg  [SCORE_W:0]    score_gain  [0:PATHS-1];
+    reg  [SCORE_W:0]    score_lose  [0:PATHS-1];
+
+    reg  [SUM_W-1:0]    path_total;
+
+    always @* begin : score_step
+        integer p;
+        integer b;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            path_total = {SUM_W{1'b0}};
+            for (b = 0; b < BUNDLES; b = b + 1) begin
+                if (path_member[p][b]) begin
+                    path_total = path_total | total[b];
+                end
+            end
+            score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
+                + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, weight[p]};
+            score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
+        end
+    end
+
+    always @(posedge clk) begin : score_update
+        integer p;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            if (!rst_n || !path_usable[p]) begin
+                score_reg[p] <= {SCORE_W{1'b0}};
+            end else if (choose_path[p] && path_open[p]) begin
+                score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+            end
+        end
+    end
+
+    always @(posedge clk) begin : hold_update
+        integer b;
+
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+            if (!rst_n) begin
+                hold_valid_reg[b] <= 1'b0;
+                hold_path_reg[b] <= {PATHS{1'b0}};
+            end else begin
+                if (hold_write[b]) begin
+                    hold_valid_reg[b] <= 1'b1;
+                end else if (hold_go[b] || bundle_init[b]) begin
+                    hold_valid_reg[b] <= 1'b0;
+                end
+                if (choose[b]) begin
+                    hold_path_reg[b] <= pick & bundle_paths[b];
+                end
+            end
+            if (hold_write[b]) begin
+                hold_desc_reg[b] <= s_grant_desc;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            offer_lock_reg <= {BUNDLES{1'b0}};
+            offer_mask_reg <= {BUNDLES{1'b1}};
+        end else begin
+            offer_lock_reg <= offer_select & {BUNDLES{offer_shown && !offer_taken}};
+            if (offer_taken) begin
+                offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
+            end
+        end
+    end
 
 endmodule

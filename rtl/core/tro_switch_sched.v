@@ -5,7 +5,10 @@
 // cycle one queue is granted: outputs in round robin, responses first with one
 // grant in eight kept for waiting requests, then inputs in round robin. A grant
 // takes the next outgoing BSN of its bundle and VC, which needs downstream
-// credit and fewer than 512 BSNs still holding a replay data entry.
+// credit and fewer than 512 BSNs still holding a replay data entry. An output
+// is granted only while the multipath scheduler shows room for it and no
+// grant of ours for it is still in the output buffer, so the scheduler's
+// holding register for that bundle is always free when the grant arrives.
 module tro_switch_sched #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES,
@@ -15,6 +18,7 @@ module tro_switch_sched #(
     input  wire                                  rst_n,
     input  wire [PATHS*`TRO_BUNDLE_ID_W-1:0]     cfg_path_bundle,
     input  wire [BUNDLES-1:0]                    bundle_init,
+    input  wire [BUNDLES-1:0]                    bundle_flush,
 
     // Released flits from the flit store
     input  wire                                  s_rel_valid,
@@ -118,9 +122,13 @@ module tro_switch_sched #(
     wire [NODE_W-1:0]   rel_dest = s_rel[`TRO_RELEASE_DEST];
     wire [QUEUE_W-1:0]  rel_queue = {rel_out, rel_vc, rel_in};
 
-    // A release for a bundle that is initialized in the same cycle is dropped
-    // with the rest of its queues.
-    wire                enqueue = rel_fire && !bundle_init[rel_out];
+    // Either pulse drops the queues of its output and the grants for it that
+    // are still ours. Only an initialization restarts the numbering.
+    wire [BUNDLES-1:0]  bundle_drop = bundle_init | bundle_flush;
+
+    // A release for a bundle that is dropped in the same cycle goes with the
+    // rest of its queues
+    wire                enqueue = rel_fire && !bundle_drop[rel_out];
 
     // Queue state
     reg  [SLOT_W-1:0]   head_reg         [0:QUEUES-1];
@@ -145,11 +153,9 @@ module tro_switch_sched #(
     reg  [COUNT_W-1:0]  backlog_reg      [0:BUNDLES-1];
     reg  [2:0]          response_run_reg [0:BUNDLES-1];
 
-    // Output buffer of two grants
+    // Output buffer of two grants, head in entry 0
     reg  [ENTRY_W-1:0]  out_entry_reg    [0:1];
-    reg  [1:0]          out_count_reg;
-    reg                 out_read_reg;
-    reg                 out_write_reg;
+    reg  [1:0]          out_valid_reg;
 
     // Registered credit and free events
     reg  [PATHS*VCS-1:0] credit_valid_reg;
@@ -177,6 +183,20 @@ module tro_switch_sched #(
         end
     end
 
+    // Outputs with a grant in the output buffer
+    reg  [BUNDLES-1:0]  out_pending;
+
+    always @* begin : pending
+        integer o;
+
+        for (o = 0; o < BUNDLES; o = o + 1) begin
+            out_pending[o] = (out_valid_reg[0]
+                && (out_entry_reg[0][ENTRY_BUNDLE_LSB+:BUNDLE_W] == o[BUNDLE_W-1:0]))
+                || (out_valid_reg[1]
+                && (out_entry_reg[1][ENTRY_BUNDLE_LSB+:BUNDLE_W] == o[BUNDLE_W-1:0]));
+        end
+    end
+
     // Eligibility per output bundle and VC
     reg  [FLOWS-1:0]    flow_busy;
     reg  [FLOWS-1:0]    flow_credit_ok;
@@ -195,7 +215,7 @@ module tro_switch_sched #(
             ahead = next_bsn_reg[f] - oldest_reg[f];
             flow_limit_ok[f] = !ahead[BSN_W-1];
             flow_eligible[f] = flow_busy[f] && flow_credit_ok[f] && flow_limit_ok[f]
-                && out_room[f/VCS];
+                && out_room[f/VCS] && !out_pending[f/VCS];
         end
     end
 
@@ -215,12 +235,12 @@ module tro_switch_sched #(
         end
     end
 
-    wire                out_space = (out_count_reg != 2'd2);
+    wire                out_space = !(&out_valid_reg);
     wire [BUNDLES-1:0]  out_grant;
 
-    // A grant to a bundle that is initialized in the same cycle is cancelled.
-    // The pulse arrives late, so it only stops the grant after arbitration.
-    wire                grant_cancel = |(out_grant & bundle_init);
+    // A grant to a bundle that is dropped in the same cycle is cancelled. The
+    // pulse arrives late, so it only stops the grant after arbitration.
+    wire                grant_cancel = |(out_grant & bundle_drop);
     wire                fire = run_reg && out_space && (|out_eligible) && !grant_cancel;
 
     tro_rr_arbiter #(
@@ -313,7 +333,7 @@ module tro_switch_sched #(
                 : count_reg[q] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
             count_hold = count_reg[q] + {{(COUNT_W - 1) {1'b0}}, queue_enqueue[q]};
             count_next[q] = queue_grant[q] ? count_grant : count_hold;
-            if (bundle_init[q/(VCS*BUNDLES)]) begin
+            if (bundle_drop[q/(VCS*BUNDLES)]) begin
                 count_next[q] = {COUNT_W{1'b0}};
             end
             if (queue_enqueue[q] && !queue_busy[q]) begin
@@ -376,14 +396,14 @@ module tro_switch_sched #(
         integer o;
 
         for (o = 0; o < BUNDLES; o = o + 1) begin
-            if (!rst_n || bundle_init[o]) begin
+            if (!rst_n || bundle_drop[o]) begin
                 backlog_reg[o] <= {COUNT_W{1'b0}};
             end else begin
                 backlog_reg[o] <= backlog_reg[o]
                     + {{(COUNT_W - 1) {1'b0}}, enqueue && (rel_out == o[BUNDLE_W-1:0])}
                     - {{(COUNT_W - 1) {1'b0}}, fire && out_grant[o]};
             end
-            if (!rst_n || bundle_init[o]) begin
+            if (!rst_n || bundle_drop[o]) begin
                 response_run_reg[o] <= 3'd0;
             end else if (fire && out_grant[o]) begin
                 if (out_response[o] && flow_eligible[o*VCS]) begin
@@ -540,33 +560,42 @@ module tro_switch_sched #(
         end
     end
 
-    // Output buffer
+    // Output buffer: pop, drop, close the gap, then append the new grant
     wire                out_pop = m_grant_valid && m_grant_ready;
     wire [ENTRY_W-1:0]  grant_entry = {grant_bundle, grant_bsn, grant_vc, grant_slot};
+    wire [1:0]          out_drop;
+    wire [1:0]          out_keep;
+
+    assign out_drop[0] = bundle_drop[out_entry_reg[0][ENTRY_BUNDLE_LSB+:BUNDLE_W]];
+    assign out_drop[1] = bundle_drop[out_entry_reg[1][ENTRY_BUNDLE_LSB+:BUNDLE_W]];
+    assign out_keep[0] = out_valid_reg[0] && !out_pop && !out_drop[0];
+    assign out_keep[1] = out_valid_reg[1] && !out_drop[1];
+
+    wire                head_from_second = !out_keep[0] && out_keep[1];
+    wire                head_left = out_keep[0] || out_keep[1];
+    wire                second_left = out_keep[0] && out_keep[1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            out_count_reg <= 2'd0;
-            out_read_reg <= 1'b0;
-            out_write_reg <= 1'b0;
+            out_valid_reg <= 2'b00;
         end else begin
-            out_count_reg <= out_count_reg + {1'b0, fire} - {1'b0, out_pop};
-            if (fire) begin
-                out_write_reg <= !out_write_reg;
-            end
-            if (out_pop) begin
-                out_read_reg <= !out_read_reg;
-            end
+            out_valid_reg[0] <= head_left || fire;
+            out_valid_reg[1] <= second_left || (head_left && fire);
         end
-        if (fire) begin
-            out_entry_reg[out_write_reg] <= grant_entry;
+        if (head_from_second) begin
+            out_entry_reg[0] <= out_entry_reg[1];
+        end else if (!head_left && fire) begin
+            out_entry_reg[0] <= grant_entry;
+        end
+        if (head_left && fire) begin
+            out_entry_reg[1] <= grant_entry;
         end
     end
 
-    wire [ENTRY_W-1:0]  out_entry = out_entry_reg[out_read_reg];
+    wire [ENTRY_W-1:0]  out_entry = out_entry_reg[0];
     wire [SLOT_W-1:0]   out_slot = out_entry[ENTRY_SLOT_LSB+:SLOT_W];
 
-    assign m_grant_valid = rst_n && (out_count_reg != 2'd0);
+    assign m_grant_valid = rst_n && out_valid_reg[0];
     assign m_grant_desc[`TRO_DESC_SLOT] = out_slot;
     assign m_grant_desc[`TRO_DESC_VC] = out_entry[ENTRY_VC];
     assign m_grant_desc[`TRO_DESC_BSN] = out_entry[ENTRY_BSN_LSB+:BSN_W];
