@@ -33,7 +33,7 @@ LISTS_top := rtl/top.f
 TOPS_top := tro_top
 
 # Units whose mutants run in CI, added when the unit's own tests pass
-MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr
+MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr tro_flit_store
 
 # Simulators a bench runs in: the team simulator and Verilator
 SIMULATORS := sim verilator
