@@ -10,3 +10,12 @@ rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
+rtl/core/tro_sd_array.v
+rtl/core/tro_sd_soft_in.v
+rtl/core/tro_sd_lr_merge.v
+rtl/core/tro_sd_least_reliable.v
+rtl/core/tro_sd_candidates.v
+rtl/core/tro_sd_choose.v
+rtl/core/tro_sd_extrinsic.v
+rtl/core/tro_sd_siso.v
+rtl/core/tro_sd_cross_check.v

@@ -17,8 +17,6 @@ lint_off -rule SYMRSVDWORD
 // inactive, so their inputs are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_replay_buffer.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_replay_buffer.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_soft_decoder.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_soft_decoder.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"
 lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_path_manager.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_path.v"
