@@ -19,3 +19,4 @@ rtl/core/tro_sd_choose.v
 rtl/core/tro_sd_extrinsic.v
 rtl/core/tro_sd_siso.v
 rtl/core/tro_sd_cross_check.v
+rtl/core/tro_pm_link_state.v

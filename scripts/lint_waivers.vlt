@@ -15,11 +15,4 @@ lint_off -rule SYMRSVDWORD
 
 // Units that are not built yet have their ports fixed and their outputs held
 // inactive, so their inputs are not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/path/tro_replay_buffer.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/path/tro_replay_buffer.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/core/tro_path_manager.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_path.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/top/tro_path.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tro_top.v"
-lint_off -rule UNUSEDPARAM -file "*rtl/top/tro_top.v"

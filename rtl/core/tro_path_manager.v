@@ -1,5 +1,11 @@
 `include "tro_defs.vh"
 
+// Path manager. Each path leaves DOWN after the hold-off through the PHY
+// power handshake, then lane lock and the restart exchange on control flits
+// take it from WAKING to ACTIVE. Each bundle runs its initialization exchange
+// and its timeout here, and the link-state words are built and applied in
+// tro_pm_link_state. Health, degrade, drain, park and load are not built yet,
+// so their outputs keep their reset values.
 module tro_path_manager #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -111,42 +117,468 @@ module tro_path_manager #(
     output wire [PATHS-1:0]                       ev_down
 );
 
-    // Interface only: outputs held inactive until the unit is built
-    assign phy_pwr_req = {PATHS{1'b0}};
-    assign path_state = {(PATHS * `TRO_PSTATE_W) {1'b0}};
-    assign path_weight = {(PATHS * `TRO_WEIGHT_W) {1'b0}};
-    assign path_usable = {PATHS{1'b0}};
-    assign path_standby = {PATHS{1'b0}};
-    assign path_restart = {PATHS{1'b0}};
-    assign path_down = {PATHS{1'b0}};
-    assign tx_enable = {PATHS{1'b0}};
-    assign tx_epoch = {PATHS{1'b0}};
-    assign rx_enable = {PATHS{1'b0}};
-    assign rx_epoch = {PATHS{1'b0}};
-    assign credit_take = {PATHS{1'b0}};
-    assign credit_load = {PATHS{1'b0}};
-    assign slice_clock_enable = {PATHS{1'b0}};
-    assign ls_word_out = {(PATHS * `TRO_LINK_STATE_W) {1'b0}};
+    localparam TIMER_W = 20;
+    localparam BUNDLE_TIMER_W = 24;
+    localparam GUARD_W = 11;
+    localparam GUARD_CYCLES = 1024;
+    localparam INFO_W = `TRO_CTL_EPOCH + 1;
+
+    // Every bundle requests initialization from reset
+    localparam [`TRO_LINK_STATE_W-1:0] RESET_WORD = 1 << `TRO_LS_INIT;
+
+    genvar gp;
+    genvar gb;
+
+    // Bundle-wide inputs to the path state machines
+    wire [BUNDLES-1:0] wake_all;
+    wire [BUNDLES-1:0] requesting;
+    wire [BUNDLES-1:0] answering;
+
+    // Per-path results shared with the bundle logic
+    wire [PATHS-1:0] in_down;
+    wire [PATHS-1:0] in_waking;
+    wire [PATHS-1:0] usable;
+    wire [PATHS-1:0] restart_flag;
+    wire [PATHS-1:0] pending;
+    wire [PATHS-1:0] word_init;
+    wire [PATHS-1:0] ctl_init_ack;
+    wire [PATHS*`TRO_TX_STATE_W-1:0] own_tx_state;
+
+    // Partner view from the link-state words
+    wire [BUNDLES*`TRO_LINK_STATE_W-1:0] bundle_word;
+    wire [BUNDLES*`TRO_POSITIONS-1:0] view_park;
+    wire [BUNDLES*`TRO_POSITIONS*`TRO_TX_STATE_W-1:0] view_tx_state;
+    wire [BUNDLES*`TRO_POSITIONS-1:0] view_restart;
+
+    tro_pm_link_state #(
+        .PATHS  (PATHS),
+        .BUNDLES(BUNDLES)
+    ) link_state (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_path_enable  (cfg_path_enable),
+        .cfg_path_bundle  (cfg_path_bundle),
+        .cfg_path_position(cfg_path_position),
+        .own_park         ({PATHS{1'b0}}),
+        .own_tx_state     (own_tx_state),
+        .own_restart      (restart_flag),
+        .own_init         (requesting),
+        .word_out         (bundle_word),
+        .ls_valid         (ls_valid),
+        .ls_word          (ls_word),
+        .requesting       (requesting),
+        .credit_take      (credit_take),
+        .partner_park     (view_park),
+        .partner_tx_state (view_tx_state),
+        .partner_restart  (view_restart)
+    );
+
+    generate
+        for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_control
+            wire [`TRO_BUNDLE_ID_W-1:0] bundle =
+                cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+            wire [`TRO_POSITION_W-1:0] position =
+                cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+            wire [`TRO_SLOT_W-1:0] ctl = ctl_info_in[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
+            wire [`TRO_LINK_STATE_W-1:0] word = ls_word[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+            wire view_index_restart = view_restart[{bundle, position}];
+
+            reg [`TRO_PSTATE_W-1:0] state_reg;
+            reg [`TRO_PSTATE_W-1:0] state_next;
+            reg pwr_req_reg;
+            reg [TIMER_W-1:0] phase_timer_reg;
+            reg [TIMER_W-1:0] power_timer_reg;
+            reg fall_reported_reg;
+            reg accepted_reg;
+            reg acked_reg;
+            reg wake_pending_reg;
+            reg tx_epoch_reg;
+            reg rx_epoch_reg;
+
+            // State decode
+            wire down = state_reg == `TRO_PSTATE_DOWN;
+            wire waking = state_reg == `TRO_PSTATE_WAKING;
+            wire standby = state_reg == `TRO_PSTATE_STANDBY;
+            wire up = !down && !waking && !standby;
+
+            // Timers
+            wire holdoff_done = phase_timer_reg >= cfg_holdoff;
+            wire wake_expired = waking && phase_timer_reg >= cfg_wake_timeout;
+            wire power_expired = power_timer_reg >= cfg_power_timeout;
+            wire rise_expired = pwr_req_reg && !phy_pwr_ack[gp] && power_expired;
+            wire fall_expired = !pwr_req_reg && phy_pwr_ack[gp] && power_expired
+                && !fall_reported_reg;
+
+            // Restart exchange
+            wire ctl_restart_req = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_REQ];
+            wire ctl_restart_ack = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_ACK];
+            wire ctl_match = ctl[`TRO_CTL_BUNDLE] == bundle && ctl[`TRO_CTL_POSITION] == position;
+            wire [`TRO_LS_PATH_W-1:0] word_group = word[position*`TRO_LS_PATH_W+:`TRO_LS_PATH_W];
+            wire word_restart = ls_valid[gp] && word_group[`TRO_LS_RESTART];
+            wire accept = waking && ctl_restart_req && ctl_match;
+            wire mismatch = waking && ctl_restart_req && !ctl_match;
+            wire seen_ack = waking && ctl_restart_ack;
+            wire finish = waking && (accepted_reg || accept) && (acked_reg || seen_ack)
+                && ls_valid[gp] && !word_restart && !mismatch;
+
+            // Causes of DOWN from a powered state
+            wire fault = !cfg_path_enable[gp] || lock_lost[gp] || rise_expired || mismatch
+                || wake_expired || (up && word_restart);
+
+            wire wake_start = (wake_pending_reg || wake_all[bundle] || wake_req[gp])
+                && !phy_pwr_ack[gp];
+
+            always @* begin
+                state_next = state_reg;
+                case (state_reg)
+                    `TRO_PSTATE_DOWN: begin
+                        if (cfg_path_enable[gp] && !phy_pwr_ack[gp] && holdoff_done
+                            && !pending[gp]) begin
+                            state_next = `TRO_PSTATE_WAKING;
+                        end
+                    end
+                    `TRO_PSTATE_WAKING: begin
+                        if (fault) begin
+                            state_next = `TRO_PSTATE_DOWN;
+                        end else if (finish) begin
+                            state_next = `TRO_PSTATE_ACTIVE;
+                        end
+                    end
+                    `TRO_PSTATE_STANDBY: begin
+                        if (!cfg_path_enable[gp]) begin
+                            state_next = `TRO_PSTATE_DOWN;
+                        end else if (wake_start) begin
+                            state_next = `TRO_PSTATE_WAKING;
+                        end
+                    end
+                    default: begin
+                        if (fault) begin
+                            state_next = `TRO_PSTATE_DOWN;
+                        end
+                    end
+                endcase
+            end
+
+            wire next_down = state_next == `TRO_PSTATE_DOWN;
+            wire next_waking = state_next == `TRO_PSTATE_WAKING;
+            wire next_standby = state_next == `TRO_PSTATE_STANDBY;
+            wire next_active = state_next == `TRO_PSTATE_ACTIVE;
+            wire next_degraded = state_next == `TRO_PSTATE_DEGRADED;
+            wire next_powered = !next_down && !next_standby;
+            wire next_accepted = next_powered && (accepted_reg || accept);
+            wire next_acked = next_powered && (acked_reg || seen_ack);
+
+            reg [`TRO_TX_STATE_W-1:0] tx_state_next;
+            always @* begin
+                case (state_next)
+                    `TRO_PSTATE_ACTIVE, `TRO_PSTATE_DEGRADED: tx_state_next = `TRO_TX_UP;
+                    `TRO_PSTATE_DRAINING: tx_state_next = `TRO_TX_DRAINING;
+                    `TRO_PSTATE_STANDBY: tx_state_next = `TRO_TX_DRAINED;
+                    default: tx_state_next = `TRO_TX_DOWN;
+                endcase
+            end
+
+            // Registered path control
+            reg usable_reg;
+            reg standby_reg;
+            reg restart_reg;
+            reg down_reg;
+            reg tx_enable_reg;
+            reg restart_req_reg;
+            reg credit_load_reg;
+            reg clock_enable_reg;
+            reg [`TRO_WEIGHT_W-1:0] weight_reg;
+            reg [`TRO_TX_STATE_W-1:0] tx_state_reg;
+            reg [`TRO_TX_STATE_W-1:0] partner_tx_state_reg;
+            reg partner_park_reg;
+            reg [`TRO_LINK_STATE_W-1:0] word_out_reg;
+            reg [INFO_W-1:0] info_reg;
+            reg ev_down_reg;
+            reg ev_mismatch_reg;
+            reg ev_power_timeout_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    state_reg <= `TRO_PSTATE_DOWN;
+                    pwr_req_reg <= 1'b0;
+                    phase_timer_reg <= {TIMER_W{1'b0}};
+                    power_timer_reg <= {TIMER_W{1'b0}};
+                    fall_reported_reg <= 1'b0;
+                    accepted_reg <= 1'b0;
+                    acked_reg <= 1'b0;
+                    wake_pending_reg <= 1'b0;
+                    tx_epoch_reg <= 1'b0;
+                    rx_epoch_reg <= 1'b0;
+                    usable_reg <= 1'b0;
+                    standby_reg <= 1'b0;
+                    restart_reg <= 1'b1;
+                    down_reg <= 1'b1;
+                    tx_enable_reg <= 1'b0;
+                    restart_req_reg <= 1'b0;
+                    credit_load_reg <= 1'b0;
+                    clock_enable_reg <= 1'b1;
+                    weight_reg <= {`TRO_WEIGHT_W{1'b0}};
+                    tx_state_reg <= `TRO_TX_DOWN;
+                    partner_tx_state_reg <= `TRO_TX_DOWN;
+                    partner_park_reg <= 1'b0;
+                    word_out_reg <= RESET_WORD;
+                    info_reg <= {INFO_W{1'b0}};
+                    ev_down_reg <= 1'b0;
+                    ev_mismatch_reg <= 1'b0;
+                    ev_power_timeout_reg <= 1'b0;
+                end else begin
+                    state_reg <= state_next;
+                    pwr_req_reg <= next_powered;
+
+                    // Time in the current state, saturating
+                    if (state_next != state_reg) begin
+                        phase_timer_reg <= {TIMER_W{1'b0}};
+                    end else if (~&phase_timer_reg) begin
+                        phase_timer_reg <= phase_timer_reg + 1'b1;
+                    end
+
+                    // Time the acknowledgment has disagreed with the request
+                    if (pwr_req_reg == phy_pwr_ack[gp]) begin
+                        power_timer_reg <= {TIMER_W{1'b0}};
+                        fall_reported_reg <= 1'b0;
+                    end else begin
+                        if (~&power_timer_reg) begin
+                            power_timer_reg <= power_timer_reg + 1'b1;
+                        end
+                        if (fall_expired) begin
+                            fall_reported_reg <= 1'b1;
+                        end
+                    end
+
+                    accepted_reg <= next_accepted;
+                    acked_reg <= next_acked;
+                    wake_pending_reg <= next_standby
+                        && (wake_pending_reg || wake_all[bundle] || wake_req[gp]);
+                    if (next_waking && !waking) begin
+                        tx_epoch_reg <= !tx_epoch_reg;
+                    end
+                    if (accept) begin
+                        rx_epoch_reg <= ctl[`TRO_CTL_EPOCH];
+                    end
+
+                    usable_reg <= next_active || next_degraded;
+                    standby_reg <= next_standby;
+                    restart_reg <= !next_powered;
+                    down_reg <= next_down;
+                    tx_enable_reg <= next_powered && phy_pwr_ack[gp];
+                    restart_req_reg <= next_waking && !next_acked;
+                    credit_load_reg <= ctl_valid[gp] && ctl[`TRO_CTL_INIT_ACK] && requesting[bundle];
+                    clock_enable_reg <= !next_standby;
+                    if (next_active) begin
+                        weight_reg <= cfg_weight_active;
+                    end else if (next_degraded) begin
+                        weight_reg <= cfg_weight_degraded;
+                    end else begin
+                        weight_reg <= {`TRO_WEIGHT_W{1'b0}};
+                    end
+                    tx_state_reg <= tx_state_next;
+                    partner_tx_state_reg <= view_tx_state[{bundle, position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
+                    partner_park_reg <= view_park[{bundle, position}];
+                    word_out_reg <= bundle_word[bundle*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+                    info_reg <= {INFO_W{1'b0}};
+                    info_reg[`TRO_CTL_BUNDLE] <= bundle;
+                    info_reg[`TRO_CTL_POSITION] <= position;
+                    info_reg[`TRO_CTL_RESTART_REQ] <= next_waking && !next_acked;
+                    info_reg[`TRO_CTL_RESTART_ACK] <= next_accepted
+                        && (next_waking || view_index_restart);
+                    info_reg[`TRO_CTL_INIT_REQ] <= requesting[bundle];
+                    info_reg[`TRO_CTL_INIT_ACK] <= answering[bundle];
+                    info_reg[`TRO_CTL_EPOCH] <= (next_waking && !waking) ? !tx_epoch_reg : tx_epoch_reg;
+                    ev_down_reg <= next_down && !down;
+                    ev_mismatch_reg <= mismatch;
+                    ev_power_timeout_reg <= (rise_expired && !down) || fall_expired;
+                end
+            end
+
+            assign in_down[gp] = down;
+            assign in_waking[gp] = waking;
+            assign usable[gp] = usable_reg;
+            assign restart_flag[gp] = restart_req_reg;
+            assign pending[gp] = pending_count[gp*3+:3] != 3'd0;
+            assign word_init[gp] = word[`TRO_LS_INIT];
+            assign ctl_init_ack[gp] = ctl[`TRO_CTL_INIT_ACK];
+            assign own_tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = tx_state_reg;
+
+            // Outputs
+            // The request is a block output, low from the moment rst_n falls
+            assign phy_pwr_req[gp] = rst_n && pwr_req_reg;
+            assign path_state[gp*`TRO_PSTATE_W+:`TRO_PSTATE_W] = state_reg;
+            assign path_weight[gp*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] = weight_reg;
+            assign path_usable[gp] = usable_reg;
+            assign path_standby[gp] = standby_reg;
+            assign path_restart[gp] = restart_reg;
+            assign path_down[gp] = down_reg;
+            assign tx_enable[gp] = tx_enable_reg;
+            assign tx_epoch[gp] = tx_epoch_reg;
+            assign rx_enable[gp] = accepted_reg;
+            assign rx_epoch[gp] = rx_epoch_reg;
+            assign credit_load[gp] = credit_load_reg;
+            assign slice_clock_enable[gp] = clock_enable_reg;
+            assign ls_word_out[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W] = word_out_reg;
+            assign ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W] = {
+                {(`TRO_SLOT_W - INFO_W) {1'b0}}, info_reg
+            };
+            assign tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = tx_state_reg;
+            assign partner_tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = partner_tx_state_reg;
+            assign partner_park[gp] = partner_park_reg;
+            assign ev_down[gp] = ev_down_reg;
+            assign ev_mismatch[gp] = ev_mismatch_reg;
+            assign ev_power_timeout[gp] = ev_power_timeout_reg;
+        end
+    endgenerate
+
+    // Bundle initialization, timeout and wake
+    generate
+        for (gb = 0; gb < BUNDLES; gb = gb + 1) begin : bundle_control
+            reg [PATHS-1:0] member;
+            integer i;
+            always @* begin
+                for (i = 0; i < PATHS; i = i + 1) begin
+                    member[i] = cfg_path_bundle[i*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == gb;
+                end
+            end
+
+            wire any_enabled = |(member & cfg_path_enable);
+            wire any_usable = |(member & usable);
+            wire any_waking = |(member & in_waking);
+            wire all_down = &(~member | in_down);
+            wire any_pending = |(member & pending);
+            wire init_seen = |(member & ls_valid & word_init);
+            wire clear_seen = |(member & ls_valid & ~word_init);
+            wire init_ack_seen = |(member & ctl_valid & ctl_init_ack);
+
+            reg requesting_reg;
+            reg answering_reg;
+            reg [GUARD_W-1:0] guard_reg;
+            reg [BUNDLE_TIMER_W-1:0] timer_reg;
+            reg timed_out_reg;
+            reg usable_before_reg;
+            reg init_reg;
+            reg flush_reg;
+            reg enabled_reg;
+
+            wire guarded = guard_reg != {GUARD_W{1'b0}};
+            wire initialize = init_seen && !answering_reg && !guarded && !any_pending;
+            wire answer_end = answering_reg && !initialize && (clear_seen || all_down);
+            wire timeout = !any_usable && !any_waking && !timed_out_reg
+                && timer_reg >= cfg_bundle_timeout;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    requesting_reg <= 1'b1;
+                    answering_reg <= 1'b0;
+                    guard_reg <= {GUARD_W{1'b0}};
+                    timer_reg <= {BUNDLE_TIMER_W{1'b0}};
+                    timed_out_reg <= 1'b0;
+                    usable_before_reg <= 1'b0;
+                    init_reg <= 1'b0;
+                    flush_reg <= 1'b0;
+                    enabled_reg <= 1'b0;
+                end else begin
+                    if (timeout) begin
+                        requesting_reg <= 1'b1;
+                    end else if (init_ack_seen) begin
+                        requesting_reg <= 1'b0;
+                    end
+
+                    if (initialize) begin
+                        answering_reg <= 1'b1;
+                    end else if (answer_end) begin
+                        answering_reg <= 1'b0;
+                    end
+
+                    // The guard runs only after answering ends on a flit
+                    if (answer_end && clear_seen) begin
+                        guard_reg <= GUARD_CYCLES[GUARD_W-1:0];
+                    end else if (guarded) begin
+                        guard_reg <= guard_reg - 1'b1;
+                    end
+
+                    // Bundle timer pauses while a path is waking
+                    if (any_usable) begin
+                        timer_reg <= {BUNDLE_TIMER_W{1'b0}};
+                        timed_out_reg <= 1'b0;
+                    end else if (!any_waking) begin
+                        if (timeout) begin
+                            timed_out_reg <= 1'b1;
+                        end
+                        if (~&timer_reg) begin
+                            timer_reg <= timer_reg + 1'b1;
+                        end
+                    end
+
+                    usable_before_reg <= any_usable;
+                    init_reg <= initialize;
+                    flush_reg <= timeout;
+                    enabled_reg <= any_enabled;
+                end
+            end
+
+            // A bundle that loses its last usable path wakes every parked one
+            assign wake_all[gb] = usable_before_reg && !any_usable;
+
+            assign requesting[gb] = requesting_reg;
+            assign answering[gb] = answering_reg;
+
+            // The flit that ends answering is kept as data, so running shows
+            // in the cycle link receive offers it, ahead of the registers
+            assign bundle_running[gb] = !requesting_reg && (!answering_reg || answer_end);
+
+            assign bundle_usable[gb] = enabled_reg;
+            assign bundle_requesting[gb] = requesting_reg;
+            assign bundle_answering[gb] = answering_reg;
+            assign bundle_init[gb] = init_reg;
+            assign bundle_flush[gb] = flush_reg;
+        end
+    endgenerate
+
+    // Usable and parked positions per bundle
+    reg [BUNDLES*`TRO_POSITIONS-1:0] usable_positions_reg;
+    reg [BUNDLES*`TRO_POSITIONS-1:0] parked_positions_reg;
+    reg [BUNDLES*`TRO_POSITIONS-1:0] usable_positions_next;
+    reg [BUNDLES*`TRO_POSITIONS-1:0] parked_positions_next;
+    integer p;
+    always @* begin
+        usable_positions_next = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+        parked_positions_next = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+        for (p = 0; p < PATHS; p = p + 1) begin
+            if (cfg_path_enable[p]) begin
+                usable_positions_next[{
+                    cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
+                    cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W]
+                }] = usable[p];
+                parked_positions_next[{
+                    cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
+                    cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W]
+                }] = path_standby[p];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            usable_positions_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+            parked_positions_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+        end else begin
+            usable_positions_reg <= usable_positions_next;
+            parked_positions_reg <= parked_positions_next;
+        end
+    end
+
+    assign bundle_usable_positions = usable_positions_reg;
+    assign bundle_parked = parked_positions_reg;
+
+    // Health, degrade, park and load outputs keep their reset values
     assign rx_health_out = {(PATHS * `TRO_POSITIONS) {1'b0}};
-    assign ctl_info_out = {(PATHS * `TRO_SLOT_W) {1'b0}};
-    assign tx_state = {(PATHS * `TRO_TX_STATE_W) {1'b0}};
-    assign partner_tx_state = {(PATHS * `TRO_TX_STATE_W) {1'b0}};
     assign park = {PATHS{1'b0}};
-    assign partner_park = {PATHS{1'b0}};
     assign own_degraded = {PATHS{1'b0}};
     assign partner_degraded = {PATHS{1'b0}};
     assign health = {(PATHS * `TRO_HEALTH_W) {1'b0}};
-    assign bundle_usable = {BUNDLES{1'b0}};
-    assign bundle_usable_positions = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    assign bundle_parked = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    assign bundle_requesting = {BUNDLES{1'b0}};
-    assign bundle_answering = {BUNDLES{1'b0}};
     assign bundle_load = {(BUNDLES * (`TRO_SLOT_ID_W + 1)) {1'b0}};
-    assign bundle_running = {BUNDLES{1'b0}};
-    assign bundle_init = {BUNDLES{1'b0}};
-    assign bundle_flush = {BUNDLES{1'b0}};
-    assign ev_power_timeout = {PATHS{1'b0}};
-    assign ev_mismatch = {PATHS{1'b0}};
-    assign ev_down = {PATHS{1'b0}};
 
 endmodule

@@ -1,0 +1,299 @@
+`include "tro_defs.vh"
+
+// Path manager checks: power handshake, path control, restart exchange,
+// link-state word hold and bundle initialization
+module tro_path_manager_chk #(
+    parameter PATHS   = `TRO_PATHS,
+    parameter BUNDLES = `TRO_BUNDLES
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                     PATHS-1:0] cfg_path_enable,
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
+    input logic [             `TRO_WEIGHT_W-1:0] cfg_weight_active,
+    input logic [                     PATHS-1:0] phy_pwr_req,
+    input logic [                     PATHS-1:0] phy_pwr_ack,
+    input logic [                     PATHS-1:0] ls_valid,
+    input logic [                     PATHS-1:0] ctl_valid,
+    input logic [                   PATHS*3-1:0] pending_count,
+    input logic [       PATHS*`TRO_PSTATE_W-1:0] path_state,
+    input logic [       PATHS*`TRO_WEIGHT_W-1:0] path_weight,
+    input logic [                     PATHS-1:0] path_usable,
+    input logic [                     PATHS-1:0] path_standby,
+    input logic [                     PATHS-1:0] path_restart,
+    input logic [                     PATHS-1:0] path_down,
+    input logic [                     PATHS-1:0] tx_enable,
+    input logic [                     PATHS-1:0] tx_epoch,
+    input logic [                     PATHS-1:0] rx_enable,
+    input logic [                     PATHS-1:0] rx_epoch,
+    input logic [                     PATHS-1:0] credit_take,
+    input logic [                     PATHS-1:0] credit_load,
+    input logic [   PATHS*`TRO_LINK_STATE_W-1:0] ls_word_out,
+    input logic [      PATHS*`TRO_POSITIONS-1:0] rx_health_out,
+    input logic [         PATHS*`TRO_SLOT_W-1:0] ctl_info_out,
+    input logic [     PATHS*`TRO_TX_STATE_W-1:0] tx_state,
+    input logic [                     PATHS-1:0] park,
+    input logic [                     PATHS-1:0] own_degraded,
+    input logic [       PATHS*`TRO_HEALTH_W-1:0] health,
+    input logic [                   BUNDLES-1:0] bundle_requesting,
+    input logic [                   BUNDLES-1:0] bundle_answering,
+    input logic [                   BUNDLES-1:0] bundle_running,
+    input logic [                   BUNDLES-1:0] bundle_init,
+    input logic [                   BUNDLES-1:0] bundle_flush,
+    input logic [                     PATHS-1:0] ev_power_timeout,
+    input logic [                     PATHS-1:0] ev_mismatch,
+    input logic [                     PATHS-1:0] ev_down
+);
+
+  // Outputs are registers, so they show reset values from the cycle after
+  // the first reset edge
+  logic settled;
+  always_ff @(posedge clk) settled <= !rst_n ? 1'b1 : settled;
+  wire after_reset = rst_n && settled;
+
+  a_outputs_known :
+  assert property (@(posedge clk) after_reset |->
+      !$isunknown({phy_pwr_req, path_state, path_weight, path_usable, path_standby,
+                   path_restart, path_down, tx_enable, tx_epoch, rx_enable, rx_epoch,
+                   credit_take, credit_load, ls_word_out, ctl_info_out, tx_state,
+                   bundle_requesting, bundle_answering, bundle_running, bundle_init,
+                   bundle_flush, ev_power_timeout, ev_mismatch, ev_down}));
+
+  a_reset_values :
+  assert property (@(posedge clk) rst_n && $past(!rst_n) |->
+      phy_pwr_req == '0 && path_restart == '1 && path_down == '1 && tx_enable == '0
+      && rx_enable == '0 && path_usable == '0 && bundle_requesting == '1
+      && bundle_answering == '0 && bundle_init == '0 && bundle_flush == '0);
+
+  // Health, degrade and park are built later and stay at their reset values
+  a_later_outputs_idle :
+  assert property (@(posedge clk) after_reset |->
+      park == '0 && own_degraded == '0 && health == '0 && rx_health_out == '0
+      && path_standby == '0);
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < PATHS; gp++) begin : path_check
+      wire [`TRO_PSTATE_W-1:0] state = path_state[gp*`TRO_PSTATE_W+:`TRO_PSTATE_W];
+      wire down = state == `TRO_PSTATE_DOWN;
+      wire waking = state == `TRO_PSTATE_WAKING;
+      wire active = state == `TRO_PSTATE_ACTIVE;
+      wire [`TRO_SLOT_W-1:0] info = ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
+      wire [`TRO_BUNDLE_ID_W-1:0] path_bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      wire [`TRO_POSITION_W-1:0] position = cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+      wire requesting_mine = bundle_requesting[path_bundle];
+      wire [`TRO_LINK_STATE_W-1:0] word = ls_word_out[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+
+      // Previous-cycle copies, kept in registers rather than $past of
+      // generate-local nets
+      logic was_settled;
+      logic was_settled2;
+      logic was_down;
+      logic was_waking;
+      logic was_active;
+      logic ack_prev;
+      logic [`TRO_WEIGHT_W-1:0] weight_cfg_prev;
+      logic exit_ok_prev;
+      logic finish_ok_prev;
+      logic tx_epoch_prev;
+      logic take_ok_prev;
+      logic load_ok_prev;
+      always_ff @(posedge clk) begin
+        was_settled <= after_reset;
+        was_settled2 <= was_settled;
+        was_down <= down;
+        was_waking <= waking;
+        was_active <= active;
+        ack_prev <= phy_pwr_ack[gp];
+        weight_cfg_prev <= cfg_weight_active;
+        exit_ok_prev <= cfg_path_enable[gp] && !phy_pwr_ack[gp] && pending_count[gp*3+:3] == 3'd0;
+        finish_ok_prev <= ls_valid[gp] && (rx_enable[gp] || ctl_valid[gp]);
+        tx_epoch_prev <= tx_epoch[gp];
+        take_ok_prev <= ls_valid[gp] && !requesting_mine;
+        load_ok_prev <= ctl_valid[gp] && requesting_mine;
+      end
+
+      // DEGRADED, DRAINING and STANDBY are not entered until health and
+      // parking are built
+      a_state_legal :
+      assert property (@(posedge clk) after_reset |-> down || waking || active);
+
+      a_request_follows_state :
+      assert property (@(posedge clk) after_reset |-> phy_pwr_req[gp] == !down);
+
+      a_restart_in_down :
+      assert property (@(posedge clk) after_reset |-> path_restart[gp] == down && path_down[gp] == down);
+
+      a_tx_enable_powered :
+      assert property (@(posedge clk) after_reset && tx_enable[gp] |->
+          phy_pwr_req[gp] && !down && ack_prev);
+
+      a_rx_enable_up :
+      assert property (@(posedge clk) after_reset && rx_enable[gp] |-> !down);
+
+      a_usable_active :
+      assert property (@(posedge clk) after_reset |-> path_usable[gp] == active);
+
+      a_weight :
+      assert property (@(posedge clk) after_reset && was_settled |->
+          path_weight[gp*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] == (active ? weight_cfg_prev : '0));
+
+      // Transitions
+      a_down_exits_to_waking :
+      assert property (@(posedge clk) after_reset && was_settled && was_down && !down |-> waking && exit_ok_prev);
+
+      a_waking_finishes_on_flit :
+      assert property (@(posedge clk) after_reset && was_settled && was_waking && active |-> finish_ok_prev);
+
+      a_active_only_falls :
+      assert property (@(posedge clk) after_reset && was_settled && was_active |-> active || down);
+
+      a_down_counted :
+      assert property (@(posedge clk) after_reset && was_settled |-> ev_down[gp] == (down && !was_down));
+
+      a_disable_takes_down :
+      assert property (@(posedge clk) after_reset && !cfg_path_enable[gp] |=> down);
+
+      a_mismatch_down :
+      assert property (@(posedge clk) after_reset && ev_mismatch[gp] |-> down);
+
+      // Epochs
+      a_tx_epoch_flips_on_wake :
+      assert property (@(posedge clk) after_reset && was_settled && tx_epoch[gp] != tx_epoch_prev |-> waking && !was_waking);
+
+      a_ctl_epoch :
+      assert property (@(posedge clk) after_reset |-> info[`TRO_CTL_EPOCH] == tx_epoch[gp]);
+
+      // Restart exchange flags
+      a_restart_req_waking :
+      assert property (@(posedge clk) after_reset && info[`TRO_CTL_RESTART_REQ] |-> waking);
+
+      a_restart_ack_accepted :
+      assert property (@(posedge clk) after_reset && info[`TRO_CTL_RESTART_ACK] |-> rx_enable[gp]);
+
+      a_tx_state :
+      assert property (@(posedge clk) after_reset |->
+          tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] == (active ? `TRO_TX_UP : `TRO_TX_DOWN));
+
+      // Credit qualification follows its flit by one cycle
+      a_take_after_word :
+      assert property (@(posedge clk) after_reset && was_settled && credit_take[gp] |-> take_ok_prev);
+
+      a_load_after_control :
+      assert property (@(posedge clk) after_reset && was_settled && credit_load[gp] |-> load_ok_prev);
+
+      // Every value of the link-state word is held 16 cycles, and a change of
+      // any field other than the counter bumps the counter by one
+      int unsigned held;
+      logic [`TRO_LINK_STATE_W-1:0] word_prev;
+      logic [`TRO_BUNDLE_ID_W-1:0] bundle_prev;
+      logic [`TRO_POSITION_W-1:0] position_prev;
+      always_ff @(posedge clk) begin
+        word_prev <= word;
+        bundle_prev <= path_bundle;
+        position_prev <= position;
+        if (!rst_n) held <= 0;
+        else if (word != word_prev || path_bundle != bundle_prev) held <= 1;
+        else held <= held + 1;
+      end
+
+      logic cfg_steady;
+      logic [PATHS-1:0] enable_prev;
+      logic [PATHS*`TRO_BUNDLE_ID_W-1:0] bundles_prev;
+      logic [PATHS*`TRO_POSITION_W-1:0] positions_prev;
+      always_ff @(posedge clk) begin
+        enable_prev <= cfg_path_enable;
+        bundles_prev <= cfg_path_bundle;
+        positions_prev <= cfg_path_position;
+        cfg_steady <= cfg_path_enable == enable_prev && cfg_path_bundle == bundles_prev
+            && cfg_path_position == positions_prev;
+      end
+
+      a_ctl_config :
+      assert property (@(posedge clk) after_reset && was_settled |->
+          info[`TRO_CTL_BUNDLE] == bundle_prev && info[`TRO_CTL_POSITION] == position_prev);
+
+      a_word_counter_bump :
+      assert property (@(posedge clk) after_reset && was_settled2 && cfg_steady
+          && {word[`TRO_LS_INIT], word[15:0]} != {word_prev[`TRO_LS_INIT], word_prev[15:0]} |->
+          word[`TRO_LS_COUNTER] == word_prev[`TRO_LS_COUNTER] + 4'd1);
+
+      a_word_held :
+      assert property (@(posedge clk) after_reset && was_settled2 && cfg_steady
+          && word != word_prev |-> held >= 16);
+
+      a_word_psn_low_zero :
+      assert property (@(posedge clk) after_reset |-> word[`TRO_LS_PSN_LOW] == '0 && word[`TRO_LS_RESERVED] == '0);
+    end
+  endgenerate
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BUNDLES; gb++) begin : bundle_check
+      a_init_pulse :
+      assert property (@(posedge clk) after_reset && bundle_init[gb] |=> !bundle_init[gb]);
+
+      a_init_answers :
+      assert property (@(posedge clk) after_reset && bundle_init[gb] |-> bundle_answering[gb]);
+
+      a_flush_pulse :
+      assert property (@(posedge clk) after_reset && bundle_flush[gb] |=> !bundle_flush[gb]);
+
+      a_flush_requests :
+      assert property (@(posedge clk) after_reset && bundle_flush[gb] |-> bundle_requesting[gb]);
+
+      a_running_not_requesting :
+      assert property (@(posedge clk) after_reset && bundle_running[gb] |-> !bundle_requesting[gb]);
+
+      a_running_steady :
+      assert property (@(posedge clk) after_reset && !bundle_requesting[gb] && !bundle_answering[gb] |->
+          bundle_running[gb]);
+    end
+  endgenerate
+
+endmodule
+
+bind tro_path_manager tro_path_manager_chk #(
+    .PATHS  (PATHS),
+    .BUNDLES(BUNDLES)
+) u_tro_path_manager_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_path_enable  (cfg_path_enable),
+    .cfg_path_bundle  (cfg_path_bundle),
+    .cfg_path_position(cfg_path_position),
+    .cfg_weight_active(cfg_weight_active),
+    .phy_pwr_req      (phy_pwr_req),
+    .phy_pwr_ack      (phy_pwr_ack),
+    .ls_valid         (ls_valid),
+    .ctl_valid        (ctl_valid),
+    .pending_count    (pending_count),
+    .path_state       (path_state),
+    .path_weight      (path_weight),
+    .path_usable      (path_usable),
+    .path_standby     (path_standby),
+    .path_restart     (path_restart),
+    .path_down        (path_down),
+    .tx_enable        (tx_enable),
+    .tx_epoch         (tx_epoch),
+    .rx_enable        (rx_enable),
+    .rx_epoch         (rx_epoch),
+    .credit_take      (credit_take),
+    .credit_load      (credit_load),
+    .ls_word_out      (ls_word_out),
+    .rx_health_out    (rx_health_out),
+    .ctl_info_out     (ctl_info_out),
+    .tx_state         (tx_state),
+    .park             (park),
+    .own_degraded     (own_degraded),
+    .health           (health),
+    .bundle_requesting(bundle_requesting),
+    .bundle_answering (bundle_answering),
+    .bundle_running   (bundle_running),
+    .bundle_init      (bundle_init),
+    .bundle_flush     (bundle_flush),
+    .ev_power_timeout (ev_power_timeout),
+    .ev_mismatch      (ev_mismatch),
+    .ev_down          (ev_down)
+);

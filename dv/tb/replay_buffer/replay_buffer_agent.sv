@@ -1,0 +1,983 @@
+// One replay buffer with its own reset, stimulus and reference model.
+// The agent plays link transmit, the bundle's link receives, the other paths'
+// replay buffers and readers, the multipath scheduler and the path manager.
+// Each step drives one cycle of events, lets the unit settle and compares
+// everything it showed against the model of the replay buffer rules.
+`include "tro_defs.vh"
+
+module replay_buffer_agent #(
+    parameter int ENTRIES = 32,
+    parameter int ENTRY_W = 5,
+    parameter logic [`TRO_PATH_ID_W-1:0] PATH_ID = 3'd2,
+    parameter int STEPS = 600,
+    parameter string NAME = "replay_buffer"
+) (
+    input logic clk
+);
+
+  localparam int Paths = `TRO_PATHS;
+  localparam int RecW = `TRO_REC_W;
+  localparam int RefW = `TRO_REF_W;
+  localparam int DescW = `TRO_DESC_W;
+  localparam int BeatW = `TRO_BEAT_W;
+  localparam int Beats = `TRO_STORE_BEATS;
+  localparam int Window = `TRO_PSN_WINDOW;
+  localparam int PsnSpace = 1 << `TRO_PSN_W;
+  localparam int GenSpace = 1 << `TRO_GEN_W;
+  localparam logic [15:0] TimerOff = 16'hffff;
+  localparam int SettleMin = 8;
+  localparam int SettleQuiet = 6;
+  localparam int SettleMax = 300;
+  localparam int AgeLimit = 50000;
+
+  int passed = 0;
+  int failed = 0;
+  bit done = 1'b0;
+
+  // Unit ports
+  logic                        rst_n = 1'b0;
+  logic                        restart = 1'b0;
+  logic                        path_down = 1'b0;
+  logic                        flush = 1'b0;
+  logic                        tx_epoch = 1'b1;
+  logic [                15:0] timer_limit = TimerOff;
+  logic [           Paths-1:0] ack_valid = '0;
+  logic [      Paths*RecW-1:0] ack_rec = '0;
+  logic                        sent_valid = 1'b0;
+  logic                        sent_new = 1'b0;
+  logic [            RefW-1:0] sent_ref = '0;
+  logic [           DescW-1:0] sent_desc = '0;
+  wire  [      `TRO_PSN_W-1:0] next_psn;
+  wire  [      `TRO_PSN_W-1:0] psn_low;
+  wire  [         ENTRY_W-1:0] free_entry;
+  logic                        copy_valid = 1'b0;
+  logic [         ENTRY_W-1:0] copy_entry = '0;
+  logic [ `TRO_BEAT_IDX_W-1:0] copy_beat = '0;
+  logic [           BeatW-1:0] copy_data = '0;
+  logic                        rd_req = 1'b0;
+  logic [         ENTRY_W-1:0] rd_entry = '0;
+  wire                         rd_grant;
+  wire                         rd_valid;
+  wire  [           BeatW-1:0] rd_data;
+  wire                         entry_ack_valid;
+  wire  [            RefW-1:0] entry_ack_ref;
+  logic [           Paths-1:0] event_ack_valid = '0;
+  logic [      Paths*RefW-1:0] event_ack_ref = '0;
+  wire                         entry_mark_valid;
+  wire  [            RefW-1:0] entry_mark_ref;
+  logic [           Paths-1:0] event_mark_valid = '0;
+  logic [      Paths*RefW-1:0] event_mark_ref = '0;
+  wire                         replay_req;
+  wire  [            RefW-1:0] replay_ref;
+  wire  [           DescW-1:0] replay_desc;
+  logic                        replay_grant = 1'b0;
+  wire                         free_valid;
+  wire  [           DescW-1:0] free_desc;
+  wire                         room_new;
+  wire                         room_replay;
+  wire                         window_empty;
+  wire                         entries_free;
+  wire                         stat_nak_received;
+  wire                         stat_timeout;
+  wire                         stat_replay;
+
+  tro_replay_buffer #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .restart           (restart),
+      .path_id           (PATH_ID),
+      .path_down         (path_down),
+      .flush             (flush),
+      .tx_epoch          (tx_epoch),
+      .cfg_timer_limit   (timer_limit),
+      .s_ack_valid       (ack_valid),
+      .s_ack_rec         (ack_rec),
+      .s_sent_valid      (sent_valid),
+      .s_sent_new        (sent_new),
+      .s_sent_ref        (sent_ref),
+      .s_sent_desc       (sent_desc),
+      .next_psn          (next_psn),
+      .psn_low           (psn_low),
+      .free_entry        (free_entry),
+      .s_copy_valid      (copy_valid),
+      .s_copy_entry      (copy_entry),
+      .s_copy_beat       (copy_beat),
+      .s_copy_data       (copy_data),
+      .s_rd_req          (rd_req),
+      .s_rd_entry        (rd_entry),
+      .s_rd_grant        (rd_grant),
+      .s_rd_valid        (rd_valid),
+      .s_rd_data         (rd_data),
+      .m_entry_ack_valid (entry_ack_valid),
+      .m_entry_ack_ref   (entry_ack_ref),
+      .s_entry_ack_valid (event_ack_valid),
+      .s_entry_ack_ref   (event_ack_ref),
+      .m_entry_mark_valid(entry_mark_valid),
+      .m_entry_mark_ref  (entry_mark_ref),
+      .s_entry_mark_valid(event_mark_valid),
+      .s_entry_mark_ref  (event_mark_ref),
+      .m_replay_req      (replay_req),
+      .m_replay_ref      (replay_ref),
+      .m_replay_desc     (replay_desc),
+      .m_replay_grant    (replay_grant),
+      .m_free_valid      (free_valid),
+      .m_free_desc       (free_desc),
+      .room_new          (room_new),
+      .room_replay       (room_replay),
+      .window_empty      (window_empty),
+      .entries_free      (entries_free),
+      .stat_nak_received (stat_nak_received),
+      .stat_timeout      (stat_timeout),
+      .stat_replay       (stat_replay)
+  );
+
+  // Reference model of the replay buffer rules
+  int                   model_next;
+  int                   model_low;
+  bit                   psn_open         [PsnSpace];
+  logic [     RefW-1:0] psn_ref          [PsnSpace];
+  bit                   entry_used       [ ENTRIES];
+  int                   entry_gen        [ ENTRIES];
+  bit                   entry_marked     [ ENTRIES];
+  bit                   entry_copied     [ ENTRIES];
+  bit                   entry_away       [ ENTRIES];
+  logic [    DescW-1:0] entry_desc       [ ENTRIES];
+  logic [    BeatW-1:0] entry_data       [ ENTRIES] [Beats];
+  int                   cycle_count;
+  int                   low_changed_at;
+
+  // Expected and seen outputs of the step
+  logic [     RefW-1:0] expect_ack       [$];
+  logic [     RefW-1:0] expect_mark      [$];
+  logic [    DescW-1:0] expect_free      [$];
+  logic [     RefW-1:0] seen_ack         [$];
+  logic [     RefW-1:0] seen_mark        [$];
+  logic [    DescW-1:0] seen_free        [$];
+  int                   seen_naks;
+  int                   seen_timeouts;
+  int                   seen_replays;
+  int                   quiet_cycles;
+  int                   reading_entry = -1;
+
+  // Coverage of the scenarios the bench is meant to reach
+  int                   count_psn_wraps;
+  int                   count_gen_wraps;
+  int                   count_dup_naks;
+  int                   count_remote_naks;
+  int                   count_away_marks;
+  int                   count_read_copy_meets;
+  int                   count_down_merges;
+  int                   count_flushes;
+  int                   count_timeouts;
+  int                   count_races;
+
+  function automatic bit coin();
+    return $urandom_range(0, 1) == 1;
+  endfunction
+
+  function automatic int psn_offset(int a, int b);
+    return (a - b) & (PsnSpace - 1);
+  endfunction
+
+  function automatic logic [RefW-1:0] make_ref(int path, int entry, int gen);
+    logic [RefW-1:0] reference;
+    reference = '0;
+    reference[`TRO_REF_PATH] = path[`TRO_PATH_ID_W-1:0];
+    reference[`TRO_REF_ENTRY] = entry[`TRO_REPLAY_ID_W-1:0];
+    reference[`TRO_REF_GEN] = gen[`TRO_GEN_W-1:0];
+    return reference;
+  endfunction
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: %s at %0t", NAME, what, $time);
+    end
+  endtask
+
+  // Monitors, sampled on the rising edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (entry_ack_valid) seen_ack.push_back(entry_ack_ref);
+      if (entry_mark_valid) seen_mark.push_back(entry_mark_ref);
+      if (free_valid) seen_free.push_back(free_desc);
+      if (stat_nak_received) seen_naks++;
+      if (stat_timeout) seen_timeouts++;
+      if (stat_replay) seen_replays++;
+      quiet_cycles <= (entry_ack_valid || entry_mark_valid || free_valid) ? 0 : quiet_cycles + 1;
+      cycle_count <= cycle_count + 1;
+    end
+  end
+
+  // A new flit never gets an entry in use or being read
+  always @(negedge clk) begin
+    // The entry taken by a flit driven at this edge is already in use in the model
+    if (rst_n && room_new && !(sent_valid && sent_new)) begin
+      if (entry_used[free_entry] || (reading_entry == int'(free_entry))) begin
+        check(1'b0, $sformatf("free_entry %0d is in use or being read", free_entry));
+      end
+    end
+  end
+
+  function automatic void recompute_low();
+    int old_low;
+    old_low = model_low;
+    model_low = model_next;
+    for (int i = psn_offset(model_next, old_low) - 1; i >= 0; i--) begin
+      if (psn_open[(old_low+i)&(PsnSpace-1)]) model_low = (old_low + i) & (PsnSpace - 1);
+    end
+    if (model_low != old_low) low_changed_at = cycle_count;
+  endfunction
+
+  function automatic void free_entry_model(int entry);
+    entry_used[entry] = 1'b0;
+    entry_marked[entry] = 1'b0;
+    entry_gen[entry] = (entry_gen[entry] + 1) % GenSpace;
+    if (entry_gen[entry] == 0) count_gen_wraps++;
+    expect_free.push_back(entry_desc[entry]);
+  endfunction
+
+  // ACK of one transmission
+  function automatic void ack_model(logic [RefW-1:0] reference);
+    int entry;
+    entry = int'(reference[`TRO_REF_ENTRY]);
+    if (reference[`TRO_REF_PATH] != PATH_ID) begin
+      expect_ack.push_back(reference);
+    end else if (entry_used[entry] && entry_gen[entry] == int'(reference[`TRO_REF_GEN])) begin
+      free_entry_model(entry);
+    end
+  endfunction
+
+  // NAK or timeout of one transmission
+  function automatic void mark_model(logic [RefW-1:0] reference);
+    int entry;
+    entry = int'(reference[`TRO_REF_ENTRY]);
+    if (reference[`TRO_REF_PATH] != PATH_ID) begin
+      expect_mark.push_back(reference);
+    end else if (entry_used[entry] && entry_gen[entry] == int'(reference[`TRO_REF_GEN]) &&
+                 !entry_marked[entry]) begin
+      entry_marked[entry] = 1'b1;
+    end
+  endfunction
+
+  // One merged update: records of one cycle, then NAK, timeout or path down
+  function automatic int update_model(logic [Paths-1:0] valid, logic [Paths*RecW-1:0] records,
+                                      bit close_all);
+    bit acked[PsnSpace];
+    bit naked[PsnSpace];
+    int in_flight;
+    int nak_closed;
+    in_flight = psn_offset(model_next, model_low);
+    nak_closed = 0;
+    for (int k = 0; k < Paths; k++) begin
+      logic [RecW-1:0] record;
+      logic [Window-1:0] map;
+      logic [Window-1:0] mask;
+      int base_off;
+      record = records[k*RecW+:RecW];
+      base_off = psn_offset(int'(record[`TRO_REC_BASE]), model_low);
+      if (valid[k] && record[`TRO_REC_EPOCH] == tx_epoch && base_off <= in_flight) begin
+        map = record[`TRO_REC_MAP];
+        mask = record[`TRO_REC_MASK];
+        for (int i = 0; i < in_flight; i++) begin
+          int map_bit;
+          map_bit = i - base_off;
+          if (i < base_off) acked[(model_low+i)&(PsnSpace-1)] = 1'b1;
+          else if (map_bit < Window && map[map_bit] && mask[map_bit])
+            acked[(model_low+i)&(PsnSpace-1)] = 1'b1;
+        end
+        if (record[`TRO_REC_NAK] && base_off < in_flight) naked[record[`TRO_REC_BASE]] = 1'b1;
+      end
+    end
+    for (int i = 0; i < in_flight; i++) begin
+      int psn;
+      psn = (model_low + i) & (PsnSpace - 1);
+      if (psn_open[psn] && acked[psn]) begin
+        psn_open[psn] = 1'b0;
+        ack_model(psn_ref[psn]);
+      end
+    end
+    for (int i = 0; i < in_flight; i++) begin
+      int psn;
+      psn = (model_low + i) & (PsnSpace - 1);
+      if (psn_open[psn] && (naked[psn] || close_all)) begin
+        psn_open[psn] = 1'b0;
+        if (naked[psn]) nak_closed = 1;
+        mark_model(psn_ref[psn]);
+      end
+    end
+    recompute_low();
+    return nak_closed;
+  endfunction
+
+  function automatic bit model_room_new();
+    bit entry_free_found;
+    entry_free_found = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!entry_used[e] && e != reading_entry) entry_free_found = 1'b1;
+    end
+    return entry_free_found && psn_offset(model_next, model_low) <= Window - 2 && !restart &&
+        !path_down;
+  endfunction
+
+  function automatic bit model_room_replay();
+    return psn_offset(model_next, model_low) <= Window - 1 && !restart && !path_down;
+  endfunction
+
+  function automatic bit any_marked();
+    for (int e = 0; e < ENTRIES; e++) if (entry_marked[e]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_open();
+    for (int p = 0; p < PsnSpace; p++) if (psn_open[p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void reset_model();
+    model_next = 0;
+    model_low = 0;
+    for (int p = 0; p < PsnSpace; p++) psn_open[p] = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_used[e] = 1'b0;
+      entry_gen[e] = 0;
+      entry_marked[e] = 1'b0;
+      entry_copied[e] = 1'b0;
+      entry_away[e] = 1'b0;
+    end
+    low_changed_at = cycle_count;
+  endfunction
+
+  // Cycle helpers: inputs change and outputs are sampled at the falling edge
+  task automatic next_cycle();
+    @(negedge clk);
+  endtask
+
+  task automatic clear_inputs();
+    ack_valid = '0;
+    sent_valid = 1'b0;
+    sent_new = 1'b0;
+    replay_grant = 1'b0;
+    event_ack_valid = '0;
+    event_mark_valid = '0;
+    flush = 1'b0;
+  endtask
+
+  // Multiset comparison of what the unit sent against the model
+  task automatic compare_refs(string what, ref logic [RefW-1:0] expected[$],
+                              ref logic [RefW-1:0] seen[$]);
+    int leftover;
+    leftover = 0;
+    foreach (seen[i]) begin
+      int found[$];
+      found = expected.find_first_index(x) with (x == seen[i]);
+      if (found.size() == 0) leftover++;
+      else expected.delete(found[0]);
+    end
+    check(leftover == 0 && expected.size() == 0,
+          $sformatf("%s: %0d unexpected, %0d missing", what, leftover, expected.size()));
+    expected.delete();
+    seen.delete();
+  endtask
+
+  task automatic compare_descs(ref logic [DescW-1:0] expected[$], ref logic [DescW-1:0] seen[$]);
+    int leftover;
+    leftover = 0;
+    foreach (seen[i]) begin
+      int found[$];
+      found = expected.find_first_index(x) with (x == seen[i]);
+      if (found.size() == 0) leftover++;
+      else expected.delete(found[0]);
+    end
+    check(leftover == 0 && expected.size() == 0,
+          $sformatf("freed entries: %0d unexpected, %0d missing", leftover, expected.size()));
+    expected.delete();
+    seen.delete();
+  endtask
+
+  // Wait until the unit has sent every event, then compare its state
+  task automatic settle_and_compare(input int naks_min, input int naks_max,
+                                    input int timeouts_min, input int timeouts_max,
+                                    input int replays);
+    int cycles;
+    cycles = 0;
+    while (cycles < SettleMin || quiet_cycles < SettleQuiet) begin
+      next_cycle();
+      clear_inputs();
+      cycles++;
+      if (cycles > SettleMax) begin
+        check(1'b0, "events did not settle");
+        break;
+      end
+    end
+    compare_refs("ACK events", expect_ack, seen_ack);
+    compare_refs("mark events", expect_mark, seen_mark);
+    compare_descs(expect_free, seen_free);
+    check(next_psn == model_next[`TRO_PSN_W-1:0], $sformatf(
+          "next PSN %0d, expected %0d", next_psn, model_next));
+    check(psn_low == model_low[`TRO_PSN_W-1:0], $sformatf(
+          "PSN_LOW %0d, expected %0d", psn_low, model_low));
+    check(window_empty == !any_open(), "window_empty");
+    begin
+      bit none_used;
+      none_used = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) if (entry_used[e]) none_used = 1'b0;
+      check(entries_free == none_used, "entries_free");
+    end
+    check(room_new == model_room_new(), $sformatf("room_new %0d", room_new));
+    check(room_replay == model_room_replay(), $sformatf("room_replay %0d", room_replay));
+    if (any_marked()) begin
+      int entry;
+      entry = int'(replay_ref[`TRO_REF_ENTRY]);
+      check(replay_req && replay_ref[`TRO_REF_PATH] == PATH_ID && entry < ENTRIES &&
+                entry_marked[entry] && int'(replay_ref[`TRO_REF_GEN]) == entry_gen[entry] &&
+                replay_desc == entry_desc[entry], "replay request for a marked entry");
+    end else begin
+      check(!replay_req, "replay request with no entry marked");
+    end
+    check(seen_naks >= naks_min && seen_naks <= naks_max, $sformatf(
+          "%0d NAK counts, expected %0d to %0d", seen_naks, naks_min, naks_max));
+    check(seen_timeouts >= timeouts_min && seen_timeouts <= timeouts_max, $sformatf(
+          "%0d timeout counts, expected %0d to %0d", seen_timeouts, timeouts_min, timeouts_max));
+    check(seen_replays == replays, $sformatf(
+          "%0d replay counts, expected %0d", seen_replays, replays));
+    seen_naks = 0;
+    seen_timeouts = 0;
+    seen_replays = 0;
+  endtask
+
+  // Payload copy of a new flit, beats in order with gaps
+  task automatic copy_payload(input int entry, input int max_gap);
+    for (int b = 0; b < Beats; b++) begin
+      repeat ($urandom_range(0, max_gap)) begin
+        next_cycle();
+        clear_inputs();
+        copy_valid = 1'b0;
+      end
+      entry_data[entry][b] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                              $urandom, $urandom, $urandom, $urandom};
+      copy_valid = 1'b1;
+      copy_entry = entry[ENTRY_W-1:0];
+      copy_beat = b[`TRO_BEAT_IDX_W-1:0];
+      copy_data = entry_data[entry][b];
+      next_cycle();
+      clear_inputs();
+      copy_valid = 1'b0;
+    end
+    entry_copied[entry] = 1'b1;
+  endtask
+
+  // New flit from link transmit, in the current cycle
+  task automatic drive_new_flit(output int entry);
+    logic [DescW-1:0] desc;
+    entry = int'(free_entry);
+    desc = DescW'({$urandom, $urandom});
+    check(room_new == model_room_new(), "room_new before a new flit");
+    sent_valid = 1'b1;
+    sent_new = 1'b1;
+    sent_ref = make_ref(int'(PATH_ID), entry, 0);
+    sent_desc = desc;
+    entry_used[entry] = 1'b1;
+    entry_marked[entry] = 1'b0;
+    entry_copied[entry] = 1'b0;
+    entry_away[entry] = 1'b0;
+    entry_desc[entry] = desc;
+    psn_open[model_next] = 1'b1;
+    psn_ref[model_next] = make_ref(int'(PATH_ID), entry, entry_gen[entry]);
+    if (!any_open_before(model_next)) model_low = model_next;
+    model_next = (model_next + 1) & (PsnSpace - 1);
+    if (model_next == 0) count_psn_wraps++;
+  endtask
+
+  function automatic bit any_open_before(int psn);
+    for (int p = 0; p < PsnSpace; p++) if (psn_open[p] && p != psn) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Replay transmission on this path, in the current cycle
+  task automatic drive_replay(input logic [RefW-1:0] reference);
+    sent_valid = 1'b1;
+    sent_new = 1'b0;
+    sent_ref = reference;
+    sent_desc = DescW'($urandom);
+    psn_open[model_next] = 1'b1;
+    psn_ref[model_next] = reference;
+    if (!any_open_before(model_next)) model_low = model_next;
+    model_next = (model_next + 1) & (PsnSpace - 1);
+    if (model_next == 0) count_psn_wraps++;
+  endtask
+
+  // A record as link receive passes it on: base inside or outside the range
+  function automatic logic [RecW-1:0] make_record(input int nak_percent);
+    logic [RecW-1:0] record;
+    logic [Window-1:0] map;
+    logic [Window-1:0] mask;
+    int in_flight;
+    int base_off;
+    int chunk;
+    bit control;
+    in_flight = psn_offset(model_next, model_low);
+    record = '0;
+    record[`TRO_REC_EPOCH] = ($urandom_range(0, 19) == 0) ? !tx_epoch : tx_epoch;
+    if ($urandom_range(0, 9) == 0) begin
+      base_off = -$urandom_range(1, 40);
+    end else begin
+      base_off = $urandom_range(0, in_flight);
+    end
+    record[`TRO_REC_BASE] = `TRO_PSN_W'((model_low + base_off) & (PsnSpace - 1));
+    control = coin();
+    chunk = $urandom_range(0, 7);
+    map = '0;
+    mask = '0;
+    for (int i = 1; i < Window; i++) begin
+      if ((control || i / 8 == chunk) && coin()) map[i] = 1'b1;
+      if (control || i / 8 == chunk) mask[i] = 1'b1;
+    end
+    if (control || chunk == 0) mask[0] = 1'b1;
+    record[`TRO_REC_MAP] = map;
+    record[`TRO_REC_MASK] = mask;
+    record[`TRO_REC_NAK] = ($urandom_range(0, 99) < nak_percent);
+    return record;
+  endfunction
+
+  function automatic logic [RecW-1:0] nak_record(input int psn);
+    logic [RecW-1:0] record;
+    record = '0;
+    record[`TRO_REC_EPOCH] = tx_epoch;
+    record[`TRO_REC_BASE] = psn[`TRO_PSN_W-1:0];
+    record[`TRO_REC_NAK] = 1'b1;
+    record[`TRO_REC_MASK] = '1;
+    return record;
+  endfunction
+
+  // Steps
+  task automatic step_new_flit();
+    int entry;
+    if (!model_room_new()) return;
+    drive_new_flit(entry);
+    next_cycle();
+    clear_inputs();
+    copy_payload(entry, 2);
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  task automatic step_remote_replay();
+    int path;
+    if (!model_room_replay()) return;
+    do path = $urandom_range(0, Paths - 1); while (path == int'(PATH_ID));
+    drive_replay(make_ref(path, $urandom_range(0, 31), $urandom_range(0, GenSpace - 1)));
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(0, 0, 0, 0, 1);
+  endtask
+
+  task automatic step_grant(input bit force_away = 1'b0);
+    int entry;
+    bit here;
+    if (!any_marked()) return;
+    entry = int'(replay_ref[`TRO_REF_ENTRY]);
+    if (!replay_req || entry >= ENTRIES || !entry_marked[entry]) begin
+      check(1'b0, "replay request missing or for an entry that is not marked");
+      return;
+    end
+    here = coin() && model_room_replay() && !force_away;
+    replay_grant = 1'b1;
+    entry_marked[entry] = 1'b0;
+    if (here) begin
+      drive_replay(replay_ref);
+    end else begin
+      entry_away[entry] = 1'b1;
+    end
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(0, 0, 0, 0, here ? 1 : 0);
+  endtask
+
+  task automatic step_records();
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    int naks;
+    int count;
+    valid = '0;
+    records = '0;
+    count = $urandom_range(1, Paths);
+    for (int k = 0; k < count; k++) begin
+      int path;
+      path = $urandom_range(0, Paths - 1);
+      valid[path] = 1'b1;
+      records[path*RecW+:RecW] = make_record(30);
+    end
+    // Duplicate NAK records of one PSN in one cycle
+    if ($urandom_range(0, 3) == 0 && model_low != model_next) begin
+      int psn;
+      psn = (model_low + $urandom_range(0, psn_offset(model_next, model_low) - 1)) &
+          (PsnSpace - 1);
+      for (int k = 0; k < 2; k++) begin
+        int path;
+        path = $urandom_range(0, Paths - 1);
+        valid[path] = 1'b1;
+        records[path*RecW+:RecW] = nak_record(psn);
+      end
+      if (psn_open[psn]) count_dup_naks++;
+    end
+    for (int k = 0; k < Paths; k++) begin
+      logic [RecW-1:0] record;
+      record = records[k*RecW+:RecW];
+      if (valid[k] && record[`TRO_REC_NAK] && psn_open[record[`TRO_REC_BASE]] &&
+          psn_ref[record[`TRO_REC_BASE]][`TRO_REF_PATH] != PATH_ID)
+        count_remote_naks++;
+    end
+    ack_valid = valid;
+    ack_rec = records;
+    naks = update_model(valid, records, 1'b0);
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(naks, naks, 0, 0, 0);
+  endtask
+
+  // Events from the path where this path's entries were replayed
+  task automatic step_remote_events(input int force_kind = 0);
+    bit freed[ENTRIES];
+    int picked;
+    picked = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      int path;
+      if (!entry_away[e] || (force_kind == 0 && !coin()) || picked == Paths) continue;
+      path = picked;
+      picked++;
+      if (force_kind == 1 || (force_kind == 0 && coin())) begin
+        event_mark_valid[path] = 1'b1;
+        event_mark_ref[path*RefW+:RefW] = make_ref(int'(PATH_ID), e, entry_gen[e]);
+        count_away_marks++;
+      end else begin
+        event_ack_valid[path] = 1'b1;
+        event_ack_ref[path*RefW+:RefW] = make_ref(int'(PATH_ID), e, entry_gen[e]);
+        freed[e] = 1'b1;
+      end
+      entry_away[e] = 1'b0;
+    end
+    // Stale generation, which the owner must ignore
+    if (picked < Paths) begin
+      int e;
+      e = $urandom_range(0, ENTRIES - 1);
+      event_ack_valid[picked] = 1'b1;
+      event_ack_ref[picked*RefW+:RefW] = make_ref(int'(PATH_ID), e, (entry_gen[e] + 1) % GenSpace);
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (freed[e]) free_entry_model(e);
+    end
+    for (int k = 0; k < Paths; k++) begin
+      if (event_mark_valid[k]) mark_model(event_mark_ref[k*RefW+:RefW]);
+    end
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  // Read of a copied entry for another path's replay, meeting the copy of a
+  // new flit when there is room for one
+  task automatic step_read();
+    int entry;
+    int beats;
+    int waited;
+    int new_entry;
+    bit with_copy;
+    entry = $urandom_range(0, ENTRIES - 1);
+    if (!entry_copied[entry]) return;
+    with_copy = model_room_new() && coin();
+    rd_req = 1'b1;
+    rd_entry = entry[ENTRY_W-1:0];
+    waited = 0;
+    while (!rd_grant) begin
+      next_cycle();
+      clear_inputs();
+      waited++;
+      if (waited > 20) begin
+        check(1'b0, "read not granted");
+        rd_req = 1'b0;
+        return;
+      end
+    end
+    rd_req = 1'b0;
+    reading_entry = entry;
+    beats = 0;
+    with_copy = with_copy && model_room_new();
+    if (with_copy) begin
+      drive_new_flit(new_entry);
+      count_read_copy_meets++;
+    end
+    fork
+      begin
+        waited = 0;
+        while (beats < Beats && waited < 60) begin
+          next_cycle();
+          if (rd_valid) begin
+            check(rd_data == entry_data[entry][beats], $sformatf(
+                  "read beat %0d of entry %0d", beats, entry));
+            beats++;
+          end
+          waited++;
+          if (beats == Beats - 1) reading_entry = -1;
+        end
+      end
+      begin
+        if (with_copy) begin
+          next_cycle();
+          clear_inputs();
+          copy_payload(new_entry, 0);
+        end
+      end
+    join
+    reading_entry = -1;
+    check(beats == Beats, "read returned six beats");
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  task automatic step_timeout();
+    bit had_open;
+    int limit;
+    had_open = any_open();
+    limit = $urandom_range(20, 60);
+    timer_limit = limit[15:0];
+    void'(update_model('0, '0, 1'b1));
+    repeat (limit + 10) begin
+      next_cycle();
+      clear_inputs();
+    end
+    timer_limit = TimerOff;
+    if (had_open) count_timeouts++;
+    settle_and_compare(0, 0, had_open ? 1 : 0, had_open ? 1 : 0, 0);
+  endtask
+
+  // A NAK for the only open entry near the cycle its timer expires
+  task automatic step_race();
+    int entry;
+    int psn;
+    int limit;
+    if (any_open()) step_timeout();
+    if (!model_room_new()) return;
+    limit = 24;
+    timer_limit = limit[15:0];
+    psn = model_next;
+    drive_new_flit(entry);
+    next_cycle();
+    clear_inputs();
+    repeat (limit + $urandom_range(0, 8) - 4) begin
+      next_cycle();
+      clear_inputs();
+    end
+    ack_valid[0] = 1'b1;
+    ack_rec[0+:RecW] = nak_record(psn);
+    ack_valid[Paths-1] = 1'b1;
+    ack_rec[(Paths-1)*RecW+:RecW] = nak_record(psn);
+    void'(update_model(ack_valid, ack_rec, 1'b1));
+    next_cycle();
+    clear_inputs();
+    repeat (limit) next_cycle();
+    timer_limit = TimerOff;
+    count_races++;
+    settle_and_compare(0, 1, 0, 1, 0);
+    check(entry_marked[entry], "NAK meeting the timer marks the entry");
+    if (!entry_copied[entry]) copy_payload(entry, 0);
+  endtask
+
+  // Path down with records in the same cycle, then the restart
+  task automatic step_down();
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    int naks;
+    valid = '0;
+    records = '0;
+    if (coin()) begin
+      for (int k = 0; k < 3; k++) begin
+        valid[k] = 1'b1;
+        records[k*RecW+:RecW] = make_record(20);
+      end
+      count_down_merges++;
+    end
+    ack_valid = valid;
+    ack_rec = records;
+    path_down = 1'b1;
+    restart = 1'b1;
+    naks = update_model(valid, records, 1'b1);
+    model_next = 0;
+    model_low = 0;
+    next_cycle();
+    clear_inputs();
+    // Records while the path is down are not taken
+    ack_valid[1] = 1'b1;
+    ack_rec[RecW+:RecW] = make_record(50);
+    settle_and_compare(naks, naks, 0, 0, 0);
+    if (coin()) step_grant();
+    if (coin()) step_remote_events();
+    if (coin()) step_read();
+    path_down = 1'b0;
+    restart = 1'b0;
+    tx_epoch = !tx_epoch;
+    next_cycle();
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  task automatic step_flush();
+    flush = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_used[e]) entry_gen[e] = (entry_gen[e] + 1) % GenSpace;
+      entry_used[e] = 1'b0;
+      entry_marked[e] = 1'b0;
+      entry_away[e] = 1'b0;
+    end
+    count_flushes++;
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  // Global reset in mid-traffic, and a new flit in the first cycle after it
+  task automatic step_reset();
+    int entry;
+    rst_n = 1'b0;
+    path_down = 1'b0;
+    restart = 1'b0;
+    repeat ($urandom_range(1, 3)) next_cycle();
+    reset_model();
+    expect_ack.delete();
+    expect_mark.delete();
+    expect_free.delete();
+    rst_n = 1'b1;
+    seen_ack.delete();
+    seen_mark.delete();
+    seen_free.delete();
+    seen_naks = 0;
+    seen_timeouts = 0;
+    seen_replays = 0;
+    drive_new_flit(entry);
+    next_cycle();
+    clear_inputs();
+    copy_payload(entry, 1);
+    settle_and_compare(0, 0, 0, 0, 0);
+  endtask
+
+  // A stream of new flits with cumulative ACKs, long enough to wrap the PSN
+  task automatic step_stream(input int flits);
+    for (int f = 0; f < flits; f++) begin
+      if (!model_room_new() || coin()) begin
+        logic [Paths-1:0] valid;
+        logic [Paths*RecW-1:0] records;
+        valid = '0;
+        records = '0;
+        valid[f%Paths] = 1'b1;
+        records[(f%Paths)*RecW+:RecW] = nak_record(model_next);
+        records[(f%Paths)*RecW+`TRO_REC_NAK] = 1'b0;
+        ack_valid = valid;
+        ack_rec = records;
+        void'(update_model(valid, records, 1'b0));
+        next_cycle();
+        clear_inputs();
+        settle_and_compare(0, 0, 0, 0, 0);
+      end
+      step_new_flit();
+    end
+  endtask
+
+  // An entry NAKed here, replayed elsewhere, marked there, replayed
+  // elsewhere again and acknowledged there
+  task automatic step_away_scenario();
+    int psn;
+    if (!model_room_new()) step_timeout();
+    if (!model_room_new()) step_flush();
+    psn = model_next;
+    step_new_flit();
+    ack_valid[3] = 1'b1;
+    ack_rec[3*RecW+:RecW] = nak_record(psn);
+    void'(update_model(ack_valid, ack_rec, 1'b0));
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(1, 1, 0, 0, 0);
+    step_grant(1'b1);
+    step_remote_events(1);
+    step_grant(1'b1);
+    step_remote_events(2);
+  endtask
+
+  // Many steps of one kind in a row fill the window and the entries
+  task automatic run_step(input int kind);
+    case (kind)
+      0: step_new_flit();
+      1: step_remote_replay();
+      2: step_grant();
+      3: step_records();
+      4: step_remote_events();
+      5: step_read();
+      6: step_timeout();
+      7: step_race();
+      8: step_down();
+      9: step_flush();
+      default: step_reset();
+    endcase
+  endtask
+
+  function automatic int draw_kind();
+    int roll;
+    roll = $urandom_range(0, 999);
+    if (roll < 330) return 0;
+    if (roll < 430) return 1;
+    if (roll < 530) return 2;
+    if (roll < 800) return 3;
+    if (roll < 870) return 4;
+    if (roll < 930) return 5;
+    if (roll < 950) return 6;
+    if (roll < 970) return 7;
+    if (roll < 985) return 8;
+    if (roll < 996) return 9;
+    return 10;
+  endfunction
+
+  initial begin
+    reset_model();
+    seen_naks = 0;
+    seen_timeouts = 0;
+    seen_replays = 0;
+    repeat (3) next_cycle();
+    rst_n = 1'b1;
+    next_cycle();
+    step_stream(140);
+    step_away_scenario();
+    for (int step = 0; step < STEPS; step++) begin
+      int kind;
+      kind = draw_kind();
+      if ($test$plusargs("trace")) $display("%s: step %0d kind %0d at %0t", NAME, step, kind, $time);
+      // Bursts of new flits fill the window and all data entries
+      if (kind == 0 && $urandom_range(0, 9) == 0) begin
+        repeat ($urandom_range(10, 70)) step_new_flit();
+      end else begin
+        run_step(kind);
+      end
+      if (cycle_count - low_changed_at > AgeLimit) step_timeout();
+    end
+    // Scenarios the run must have reached
+    check(count_psn_wraps > 0, "PSN wrapped");
+    check(count_gen_wraps > 0, "generation wrapped");
+    check(count_dup_naks > 0, "duplicate NAK records in one cycle");
+    check(count_remote_naks > 0, "NAK of another path's entry replayed here");
+    check(count_away_marks > 0, "mark event for an entry replayed elsewhere");
+    check(count_read_copy_meets > 0, "read meeting copies");
+    check(count_down_merges > 0, "records merged with path down");
+    check(count_flushes > 0, "flush");
+    check(count_timeouts > 0, "timeout");
+    check(count_races > 0, "NAK near the timer expiry");
+    $display("%s: psn wraps %0d, gen wraps %0d, dup NAKs %0d, remote NAKs %0d, away marks %0d",
+             NAME, count_psn_wraps, count_gen_wraps, count_dup_naks, count_remote_naks,
+             count_away_marks);
+    $display("%s: read-copy meets %0d, down merges %0d, flushes %0d, timeouts %0d, races %0d",
+             NAME, count_read_copy_meets, count_down_merges, count_flushes, count_timeouts,
+             count_races);
+    done = 1'b1;
+  end
+
+endmodule

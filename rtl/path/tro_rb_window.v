@@ -1,0 +1,440 @@
+`include "tro_defs.vh"
+
+// PSN window of one path's replay buffer, with the merge of ACK records,
+// NAKs, the replay timer and path down into one update per cycle.
+// Records are offset against PSN_LOW in the first stage, rotated onto the
+// window slots in the second and applied in the third, together with the
+// timer and the delayed path down. Closures of local data entries leave as
+// per-entry, per-generation hit vectors, and closures of other paths' entries
+// stay in their slots until their ACK or mark event has gone out.
+module tro_rb_window #(
+    parameter ENTRIES = `TRO_REPLAY_ENTRIES,
+    parameter ENTRY_W = `TRO_REPLAY_ID_W
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      restart,
+    input wire [`TRO_PATH_ID_W-1:0] path_id,
+    input wire                      path_down,
+    input wire                      tx_epoch,
+    input wire [              15:0] cfg_timer_limit,
+
+    // ACK records
+    input wire [           `TRO_PATHS-1:0] s_ack_valid,
+    input wire [`TRO_PATHS*`TRO_REC_W-1:0] s_ack_rec,
+
+    // Transmissions, reference complete with generation
+    input  wire                  s_sent_valid,
+    input  wire [`TRO_REF_W-1:0] s_sent_ref,
+    output wire                  sent_accept,
+    output wire [`TRO_PSN_W-1:0] next_psn,
+    output wire [`TRO_PSN_W-1:0] psn_low,
+    output wire                  psn_room_new,
+    output wire                  psn_room_replay,
+    output wire                  window_empty,
+
+    // Closures of local data entries, indexed by {entry, generation}
+    output reg [(ENTRIES<<`TRO_GEN_W)-1:0] local_ack_hit,
+    output reg [(ENTRIES<<`TRO_GEN_W)-1:0] local_mark_hit,
+
+    // Events for data entries of other paths
+    output wire                  m_entry_ack_valid,
+    output wire [`TRO_REF_W-1:0] m_entry_ack_ref,
+    output wire                  m_entry_mark_valid,
+    output wire [`TRO_REF_W-1:0] m_entry_mark_ref,
+
+    output wire stat_nak_received,
+    output wire stat_timeout
+);
+
+  localparam SLOTS = `TRO_PSN_WINDOW;
+  localparam SLOT_W = 6;
+  localparam PSN_W = `TRO_PSN_W;
+  localparam REF_W = `TRO_REF_W;
+  localparam PATHS = `TRO_PATHS;
+  localparam REC_W = `TRO_REC_W;
+  localparam GEN_W = `TRO_GEN_W;
+  localparam HIT_W = ENTRIES << GEN_W;
+  localparam HIT_IDX_W = ENTRY_W + GEN_W;
+
+  // References are {generation, entry, path}
+  localparam REF_ENTRY_LSB = `TRO_PATH_ID_W;
+
+  integer i;
+  integer s;
+
+  // Slot j of the result takes bit (j - amount) mod 64 of the vector
+  function [SLOTS-1:0] rotate_up;
+    input [SLOTS-1:0] vector;
+    input [SLOT_W-1:0] amount;
+    integer j;
+    reg [SLOT_W-1:0] from;
+    begin
+      rotate_up = {SLOTS{1'b0}};
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        from = j[SLOT_W-1:0] - amount;
+        rotate_up[j] = vector[from];
+      end
+    end
+  endfunction
+
+  // Bit j of the result takes slot (j + amount) mod 64 of the vector
+  function [SLOTS-1:0] rotate_down;
+    input [SLOTS-1:0] vector;
+    input [SLOT_W-1:0] amount;
+    integer j;
+    reg [SLOT_W-1:0] from;
+    begin
+      rotate_down = {SLOTS{1'b0}};
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        from = j[SLOT_W-1:0] + amount;
+        rotate_down[j] = vector[from];
+      end
+    end
+  endfunction
+
+  // Window state
+  reg  [ PSN_W-1:0] next_psn_reg;
+  reg  [ PSN_W-1:0] next_psn_next;
+  reg  [ PSN_W-1:0] psn_low_reg;
+  reg  [ PSN_W-1:0] psn_low_next;
+  reg  [ SLOTS-1:0] open_reg;
+  reg  [ SLOTS-1:0] open_next;
+  reg  [ SLOTS-1:0] lap_reg;
+  reg  [ SLOTS-1:0] owe_ack_reg;
+  reg  [ SLOTS-1:0] owe_ack_next;
+  reg  [ SLOTS-1:0] owe_mark_reg;
+  reg  [ SLOTS-1:0] owe_mark_next;
+  reg  [ REF_W-1:0] slot_ref_reg   [0:SLOTS-1];
+  reg  [      15:0] timer_reg;
+  reg  [      15:0] timer_next;
+  reg  [ PSN_W-1:0] timer_low_reg;
+
+  // Path down and restart, delayed to meet the records taken in the same cycle
+  reg               down_d1_reg;
+  reg               down_d2_reg;
+  reg               restart_d1_reg;
+  reg               restart_d2_reg;
+
+  wire [ PSN_W-1:0] next_offset;
+  wire              sent_take;
+  wire [SLOT_W-1:0] next_slot;
+  wire [SLOT_W-1:0] next_slot_plus;
+
+  assign next_offset = next_psn_reg - psn_low_reg;
+  assign next_slot = next_psn_reg[SLOT_W-1:0];
+  assign next_slot_plus = next_slot + 1'b1;
+  assign sent_take = s_sent_valid && !restart && !restart_d1_reg && !restart_d2_reg && !path_down &&
+      !down_d2_reg;
+
+  // Stage 1: each record against PSN_LOW, as offsets from it
+  reg [SLOTS-1:0] sent_mask;
+  reg [SLOTS-1:0] rel_ack;
+  reg [SLOTS-1:0] rel_nak;
+  reg             rel_any;
+  reg [PSN_W-1:0] base_offset;
+  reg [SLOTS-1:0] base_below;
+  reg [SLOTS-1:0] map_carried;
+  reg [REC_W-1:0] record;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      sent_mask[s] = (s < next_offset);
+    end
+    rel_ack = {SLOTS{1'b0}};
+    rel_nak = {SLOTS{1'b0}};
+    rel_any = 1'b0;
+    base_offset = {PSN_W{1'b0}};
+    base_below = {SLOTS{1'b0}};
+    map_carried = {SLOTS{1'b0}};
+    record = {REC_W{1'b0}};
+    // Records of the first restart cycle are still taken, because they merge
+    // with path down in one update
+    for (i = 0; i < PATHS; i = i + 1) begin
+      record = s_ack_rec[i*REC_W+:REC_W];
+      base_offset = record[`TRO_REC_BASE] - psn_low_reg;
+      if (s_ack_valid[i] && !restart_d1_reg && (record[`TRO_REC_EPOCH] == tx_epoch) &&
+          (base_offset <= next_offset)) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          base_below[s] = (s < base_offset);
+        end
+        map_carried = (record[`TRO_REC_MAP] & record[`TRO_REC_MASK]) << base_offset;
+        rel_ack = rel_ack | ((base_below | map_carried) & sent_mask);
+        if (record[`TRO_REC_NAK] && (base_offset < next_offset)) begin
+          rel_nak[base_offset[SLOT_W-1:0]] = 1'b1;
+        end
+        rel_any = 1'b1;
+      end
+    end
+  end
+
+  reg             s1_valid_reg;
+  reg [SLOTS-1:0] s1_ack_reg;
+  reg [SLOTS-1:0] s1_nak_reg;
+  reg [PSN_W-1:0] s1_low_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= rel_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_ack_reg <= rel_ack;
+    s1_nak_reg <= rel_nak;
+    s1_low_reg <= psn_low_reg;
+  end
+
+  // Stage 2: offsets rotated onto the slots
+
+  reg             s2_valid_reg;
+  reg [SLOTS-1:0] s2_ack_reg;
+  reg [SLOTS-1:0] s2_nak_reg;
+  reg [PSN_W-1:0] s2_low_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_ack_reg <= rotate_up(s1_ack_reg, s1_low_reg[SLOT_W-1:0]);
+    s2_nak_reg <= rotate_up(s1_nak_reg, s1_low_reg[SLOT_W-1:0]);
+    s2_low_reg <= s1_low_reg;
+  end
+
+  // Stage 3: merged update
+  wire             any_open;
+  wire             expire;
+  wire             close_all;
+  reg  [SLOTS-1:0] record_lap;
+  reg  [SLOTS-1:0] slot_match;
+  reg  [SLOTS-1:0] close_ack;
+  reg  [SLOTS-1:0] close_nak;
+  reg  [SLOTS-1:0] close_mark;
+  reg  [SLOTS-1:0] slot_local;
+
+  assign any_open = |open_reg;
+  assign expire = any_open && ((timer_reg + 1'b1) >= cfg_timer_limit);
+  assign close_all = expire || down_d2_reg || restart_d2_reg;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      record_lap[s] = s2_low_reg[PSN_W-1] ^ (s < s2_low_reg[SLOT_W-1:0]);
+      slot_match[s] = s2_valid_reg && open_reg[s] && (lap_reg[s] == record_lap[s]);
+      slot_local[s] = (slot_ref_reg[s][`TRO_REF_PATH] == path_id);
+    end
+    close_ack  = s2_ack_reg & slot_match;
+    close_nak  = s2_nak_reg & slot_match & ~close_ack;
+    close_mark = (close_nak | (close_all ? open_reg : {SLOTS{1'b0}})) & ~close_ack;
+  end
+
+  // Local closures by data entry and generation
+  reg [HIT_W-1:0] ack_hit;
+  reg [HIT_W-1:0] mark_hit;
+  reg [HIT_IDX_W-1:0] hit_index;
+
+  always @* begin
+    ack_hit   = {HIT_W{1'b0}};
+    mark_hit  = {HIT_W{1'b0}};
+    hit_index = {HIT_IDX_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      hit_index = {slot_ref_reg[s][REF_ENTRY_LSB+:ENTRY_W], slot_ref_reg[s][`TRO_REF_GEN]};
+      if (close_ack[s] && slot_local[s]) begin
+        ack_hit[hit_index] = 1'b1;
+      end
+      if (close_mark[s] && slot_local[s]) begin
+        mark_hit[hit_index] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_ack_hit  <= {HIT_W{1'b0}};
+      local_mark_hit <= {HIT_W{1'b0}};
+    end else begin
+      local_ack_hit  <= ack_hit;
+      local_mark_hit <= mark_hit;
+    end
+  end
+
+  // Events owed to other paths, one of each kind a cycle
+  reg [SLOT_W-1:0] ack_pick;
+  reg              ack_pick_valid;
+  reg [SLOT_W-1:0] mark_pick;
+  reg              mark_pick_valid;
+
+  always @* begin
+    ack_pick = {SLOT_W{1'b0}};
+    ack_pick_valid = 1'b0;
+    mark_pick = {SLOT_W{1'b0}};
+    mark_pick_valid = 1'b0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (owe_ack_reg[s]) begin
+        ack_pick = s[SLOT_W-1:0];
+        ack_pick_valid = 1'b1;
+      end
+      if (owe_mark_reg[s]) begin
+        mark_pick = s[SLOT_W-1:0];
+        mark_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  reg             entry_ack_valid_reg;
+  reg [REF_W-1:0] entry_ack_ref_reg;
+  reg             entry_mark_valid_reg;
+  reg [REF_W-1:0] entry_mark_ref_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_ack_valid_reg  <= 1'b0;
+      entry_mark_valid_reg <= 1'b0;
+    end else begin
+      entry_ack_valid_reg  <= ack_pick_valid;
+      entry_mark_valid_reg <= mark_pick_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ack_pick_valid) begin
+      entry_ack_ref_reg <= slot_ref_reg[ack_pick];
+    end
+    if (mark_pick_valid) begin
+      entry_mark_ref_reg <= slot_ref_reg[mark_pick];
+    end
+  end
+
+  // Slot state
+  always @* begin
+    open_next = open_reg & ~(close_ack | close_mark);
+    owe_ack_next = owe_ack_reg | (close_ack & ~slot_local);
+    owe_mark_next = owe_mark_reg | (close_mark & ~slot_local);
+    if (ack_pick_valid) begin
+      owe_ack_next[ack_pick] = 1'b0;
+    end
+    if (mark_pick_valid) begin
+      owe_mark_next[mark_pick] = 1'b0;
+    end
+    if (sent_take) begin
+      open_next[next_slot] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg     <= {SLOTS{1'b0}};
+      owe_ack_reg  <= {SLOTS{1'b0}};
+      owe_mark_reg <= {SLOTS{1'b0}};
+    end else begin
+      open_reg     <= open_next;
+      owe_ack_reg  <= owe_ack_next;
+      owe_mark_reg <= owe_mark_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sent_take) begin
+      slot_ref_reg[next_slot] <= s_sent_ref;
+      lap_reg[next_slot] <= next_psn_reg[PSN_W-1];
+    end
+  end
+
+  // Oldest open entry, one cycle behind the open bits
+  wire [ SLOTS-1:0] open_from_low;
+  reg  [SLOT_W-1:0] oldest_offset;
+
+  assign open_from_low = rotate_down(open_reg, psn_low_reg[SLOT_W-1:0]);
+
+  always @* begin
+    oldest_offset = {SLOT_W{1'b0}};
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (open_from_low[s]) begin
+        oldest_offset = s[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Sequence numbers
+  always @* begin
+    next_psn_next = next_psn_reg + sent_take;
+    psn_low_next  = any_open ? (psn_low_reg + oldest_offset) : next_psn_reg;
+    if (restart_d2_reg) begin
+      next_psn_next = {PSN_W{1'b0}};
+      psn_low_next  = {PSN_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_psn_reg <= {PSN_W{1'b0}};
+      psn_low_reg  <= {PSN_W{1'b0}};
+    end else begin
+      next_psn_reg <= next_psn_next;
+      psn_low_reg  <= psn_low_next;
+    end
+  end
+
+  // Replay timer on the oldest open entry
+  always @* begin
+    timer_next = timer_reg + 1'b1;
+    if (!any_open || close_all || (psn_low_reg != timer_low_reg)) begin
+      timer_next = 16'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timer_reg      <= 16'd0;
+      timer_low_reg  <= {PSN_W{1'b0}};
+      down_d1_reg    <= 1'b0;
+      down_d2_reg    <= 1'b0;
+      restart_d1_reg <= 1'b0;
+      restart_d2_reg <= 1'b0;
+    end else begin
+      timer_reg      <= timer_next;
+      timer_low_reg  <= psn_low_reg;
+      down_d1_reg    <= path_down;
+      down_d2_reg    <= down_d1_reg;
+      restart_d1_reg <= restart;
+      restart_d2_reg <= restart_d1_reg;
+    end
+  end
+
+  // Counter events
+  reg nak_event_reg;
+  reg timeout_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nak_event_reg     <= 1'b0;
+      timeout_event_reg <= 1'b0;
+    end else begin
+      nak_event_reg     <= |close_nak;
+      timeout_event_reg <= expire;
+    end
+  end
+
+  // Outputs
+  assign sent_accept = sent_take;
+  assign next_psn = next_psn_reg;
+  assign psn_low = psn_low_reg;
+  assign psn_room_replay = (next_offset < SLOTS) && !owe_ack_reg[next_slot] &&
+      !owe_mark_reg[next_slot];
+  assign psn_room_new = (next_offset < SLOTS - 1) && !owe_ack_reg[next_slot] &&
+      !owe_mark_reg[next_slot] && !owe_ack_reg[next_slot_plus] && !owe_mark_reg[next_slot_plus];
+  assign window_empty = !any_open;
+  assign m_entry_ack_valid = entry_ack_valid_reg;
+  assign m_entry_ack_ref = entry_ack_ref_reg;
+  assign m_entry_mark_valid = entry_mark_valid_reg;
+  assign m_entry_mark_ref = entry_mark_ref_reg;
+  assign stat_nak_received = nak_event_reg;
+  assign stat_timeout = timeout_event_reg;
+
+endmodule
