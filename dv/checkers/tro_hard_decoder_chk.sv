@@ -128,10 +128,13 @@ module tro_hard_decoder_chk #(
   a_beat_order :
   assert property (@(posedge clk) accept |-> s_blk_beat == expected_beat);
 
-  // Nothing leaves during reset or restart
+  // Nothing leaves during reset or restart but the drops of the restart drain
   a_quiet_in_restart :
   assert property (@(posedge clk) !run |->
-      !m_frame_valid && !m_verdict_valid && !m_esc_req && !m_esc_valid && !esc_drop_valid);
+      !m_frame_valid && !m_verdict_valid && !m_esc_req && !m_esc_valid);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !esc_drop_valid && !m_esc_abort);
 
   // Fixed latency from beat 7 to the verdict, with the block's tag
   localparam int TAG_PAD_W = `TRO_ESC_TAG_W - 1 - `TRO_ARRIVAL_W;
@@ -199,7 +202,13 @@ module tro_hard_decoder_chk #(
   assert property (@(posedge clk)
       run && m_verdict_valid && sent_clean.size() > 0 && sent_clean[0] |-> m_verdict_ok && m_verdict_corrected == 0);
 
-  // Escalation: waiting list in arrival order, one copy at a time
+  // Escalation: waiting list in arrival order, one copy at a time. The list
+  // outlives a restart, since each of its blocks still ends with a drop.
+  localparam int DRAIN_CYCLES = 7;
+  localparam int DRAIN_AGE_W = $clog2(DRAIN_CYCLES + 2);
+  localparam logic [DRAIN_AGE_W-1:0] DRAIN_DONE = DRAIN_AGE_W'(DRAIN_CYCLES);
+  localparam logic [DRAIN_AGE_W-1:0] DRAIN_IDLE = DRAIN_AGE_W'(DRAIN_CYCLES + 1);
+
   logic [`TRO_ESC_TAG_W-1:0] escalated[$];
   logic copy_active;
   logic [`TRO_BEAT_IDX_W-1:0] copy_beat;
@@ -210,8 +219,9 @@ module tro_hard_decoder_chk #(
   assign copy_last = m_esc_valid && m_esc_ready && (m_esc_beat == LAST_BEAT);
 
   always @(posedge clk) begin
+    if (!rst_n) escalated.delete();
+    else if ((copy_last || esc_drop_valid) && escalated.size() > 0) void'(escalated.pop_front());
     if (!run) begin
-      escalated.delete();
       copy_active <= 1'b0;
       copy_beat   <= '0;
     end else begin
@@ -221,7 +231,6 @@ module tro_hard_decoder_chk #(
       end
       if (m_esc_valid && m_esc_ready) copy_beat <= copy_beat + 1'b1;
       if (copy_last || m_esc_abort) copy_active <= 1'b0;
-      if ((copy_last || esc_drop_valid) && escalated.size() > 0) void'(escalated.pop_front());
       if (m_verdict_escalate) begin
         escalated.push_back(tag_due[LATENCY]);
       end
@@ -264,6 +273,27 @@ module tro_hard_decoder_chk #(
 
   a_restart_aborts_copy :
   assert property (@(posedge clk) rst_n && restart && copy_active |-> m_esc_abort);
+
+  // Cycles since restart rose, held at DRAIN_IDLE
+  logic restart_prev;
+  logic [DRAIN_AGE_W-1:0] drain_age;
+
+  always @(posedge clk) begin
+    restart_prev <= rst_n && restart;
+    if (!rst_n) drain_age <= DRAIN_IDLE;
+    else if (restart && !restart_prev) drain_age <= '0;
+    else if (drain_age != DRAIN_IDLE) drain_age <= drain_age + 1'b1;
+  end
+
+  // Every escalated block ends exactly once, with a completed copy or a drop.
+  // A drop ends only the oldest open block (a_drop_escalated_only), and the
+  // ones open when restart rises have all ended seven cycles later.
+  a_restart_drained :
+  assert property (@(posedge clk) rst_n && drain_age == DRAIN_DONE |-> escalated.size() == 0);
+
+  a_no_request_in_drain :
+  assert property (@(posedge clk)
+      rst_n && drain_age < DRAIN_DONE |-> !m_esc_req && !m_esc_valid);
 
   a_waiting_list_bound :
   assert property (@(posedge clk) rst_n |-> pending_count <= PENDING_MAX);

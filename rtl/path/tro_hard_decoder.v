@@ -222,8 +222,8 @@ module tro_hard_decoder (
   assign m_verdict_arrival                                = result_arrival;
 
   // Soft hold and escalation. The push skips the reset gating of the verdict
-  // to keep reset off the waiting list's data path, and a push in a reset
-  // cycle is cleared with the list.
+  // to keep reset off the waiting list's data path, and the escalation unit
+  // leaves a push in a reset or restart cycle out of its count.
   tro_hd_escalation #(
       .HOLD_SLOTS (HOLD_SLOTS),
       .HOLD_SLOT_W(HOLD_SLOT_W)

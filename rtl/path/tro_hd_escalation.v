@@ -5,7 +5,8 @@
 // bank in the same cycle. Escalated blocks wait in arrival order, and the
 // oldest is offered to the queue and, once granted, copied through a two-beat
 // buffer. A new block that starts writing into the slot of the waiting block
-// ends its request or its copy.
+// ends its request or its copy. A restart drains the list with one drop a
+// cycle, so every block that had its escalate verdict ends exactly once.
 module tro_hd_escalation #(
     parameter HOLD_SLOTS  = 6,
     parameter HOLD_SLOT_W = 3
@@ -61,6 +62,11 @@ module tro_hd_escalation #(
   wire clear = !rst_n || restart;
   wire run = !clear;
 
+  // Restart drain. It runs on past a restart shorter than the list, with
+  // requests held off until the list is empty.
+  reg  drain_reg;
+  wire drain = restart || drain_reg;
+
   // Waiting escalations, oldest at entry 0
   reg [PENDING_W-1:0] pending_count_reg;
   reg [PENDING*HOLD_SLOT_W-1:0] pending_slot_reg;
@@ -94,14 +100,15 @@ module tro_hd_escalation #(
 
   // The head's slot is about to be overwritten by a new block. Arrivals come
   // in ungated by restart and only the RAM write is gated, because a restart
-  // clears everything that overwrite changes.
+  // clears the state that overwrite changes and drains the head anyway.
   wire overwrite = s_hold_valid && (s_hold_beat == 0) && head_valid && (s_hold_slot == head_slot);
 
   wire copy_done = copying && send_last;
   wire copy_lost = copying && overwrite && !send_last;
   wire request_lost = (state_reg == STATE_REQUEST) && overwrite;
   wire idle_lost = (state_reg == STATE_IDLE) && overwrite;
-  wire head_drop = copy_lost || request_lost || idle_lost || (refuse && !overwrite);
+  wire drain_drop = drain && head_valid;
+  wire head_drop = drain_drop || copy_lost || request_lost || idle_lost || (refuse && !overwrite);
   wire pop = copy_done || head_drop;
 
   // Hold banks by beat parity, arrival writes first
@@ -142,7 +149,7 @@ module tro_hd_escalation #(
     end else begin
       case (state_reg)
         STATE_IDLE: begin
-          if (head_valid && !overwrite) begin
+          if (head_valid && !overwrite && !drain) begin
             state_reg <= STATE_REQUEST;
           end
         end
@@ -163,15 +170,20 @@ module tro_hd_escalation #(
     end
   end
 
-  // Waiting list
+  // Waiting list. A push in a restart cycle is left out, because the decoder
+  // gives no verdict for it and link receive never counts it as pending.
   wire [PENDING_W-1:0] kept_count = pending_count_reg - pop;
+  wire push = s_push_valid && !restart;
+  wire [PENDING_W-1:0] next_count = kept_count + push;
   integer entry;
 
   always @(posedge clk) begin
-    if (clear) begin
+    if (!rst_n) begin
       pending_count_reg <= {PENDING_W{1'b0}};
+      drain_reg         <= 1'b0;
     end else begin
-      pending_count_reg <= kept_count + s_push_valid;
+      pending_count_reg <= next_count;
+      drain_reg         <= drain && (next_count != 0);
     end
   end
 
@@ -229,14 +241,21 @@ module tro_hd_escalation #(
     end
   end
 
-  // Drops and aborts
+  // Drops and aborts. Drops run on through a restart, and the abort of a copy
+  // that a restart ends is driven at the output.
   always @(posedge clk) begin
-    if (clear) begin
+    if (!rst_n) begin
       drop_valid_reg <= 1'b0;
-      abort_reg      <= 1'b0;
     end else begin
       drop_valid_reg <= head_drop;
-      abort_reg      <= copy_lost || (request_lost && grant);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      abort_reg <= 1'b0;
+    end else begin
+      abort_reg <= copy_lost || (request_lost && grant);
     end
   end
 
@@ -255,7 +274,7 @@ module tro_hd_escalation #(
   // A restart ends a copy in progress at once, so the queue sees the abort in
   // the restart cycle
   assign m_esc_abort      = rst_n && (abort_reg || (restart && copying));
-  assign esc_drop_valid   = run && drop_valid_reg;
+  assign esc_drop_valid   = rst_n && drop_valid_reg;
   assign esc_drop_arrival = drop_arrival_reg;
 
 endmodule

@@ -58,6 +58,7 @@ module tb_hard_decoder;
   logic m_esc_abort;
   logic esc_drop_valid;
   logic [`TRO_ARRIVAL_W-1:0] esc_drop_arrival;
+  logic mon_drop_valid;
 
   // PHY model and adapter for the lane test
   logic phy_tx_valid;
@@ -177,7 +178,7 @@ module tb_hard_decoder;
       .m_esc_beat         (m_esc_beat),
       .m_esc_data         (m_esc_data),
       .m_esc_abort        (m_esc_abort),
-      .esc_drop_valid     (esc_drop_valid),
+      .esc_drop_valid     (mon_drop_valid),
       .esc_drop_arrival   (esc_drop_arrival)
   );
 
@@ -213,6 +214,144 @@ module tb_hard_decoder;
       .lock_lost   (lock_lost),
       .deskew_error(deskew_error)
   );
+
+  // Ends of escalations. Every escalate verdict ends once, with a completed
+  // copy or a drop, in arrival order. A restart drains the escalations open
+  // when it rises within DRAIN_CYCLES, and a copy in progress gets
+  // m_esc_abort in the rising cycle. The monitor forgets its escalations at a
+  // restart, so the drain's drops are checked here and kept from it.
+  localparam int DRAIN_CYCLES = 7;
+
+  int ledger_arrival[$];
+  bit ledger_granted[$];
+  bit ledger_aborted[$];
+  int ledger_deadline[$];
+  int drain_left = 0;
+  logic ledger_restart_prev = 1'b0;
+  bit ledger_waiting_prev = 1'b0;
+  int ledger_verdicts = 0;
+  int ledger_copies = 0;
+  int ledger_drops = 0;
+  int drain_drops = 0;
+  int drain_drops_after_fall = 0;
+  int drain_rises_copy = 0;
+  int drain_rises_request = 0;
+  int edge_drops = 0;
+
+  assign mon_drop_valid = esc_drop_valid && !restart && drain_left == 0;
+
+  always @(posedge clk) begin : ledger
+    int index;
+    int open_drains;
+    if (!rst_n) begin
+      ledger_arrival.delete();
+      ledger_granted.delete();
+      ledger_aborted.delete();
+      ledger_deadline.delete();
+      ledger_restart_prev = 1'b0;
+      ledger_waiting_prev = 1'b0;
+      drain_left <= 0;
+    end else begin
+      // Abort of the copy in progress
+      if (m_esc_abort) begin
+        index = -1;
+        for (int i = 0; i < ledger_arrival.size(); i++)
+        if (index < 0 && ledger_granted[i] && !ledger_aborted[i]) index = i;
+        if (index < 0) fail_check("ledger: m_esc_abort with no copy in progress");
+        else ledger_aborted[index] = 1'b1;
+      end
+
+      // A drop ends the oldest open escalation
+      if (esc_drop_valid) begin
+        ledger_drops++;
+        if (ledger_arrival.size() == 0) begin
+          fail_check($sformatf("ledger: esc_drop for arrival %0d, nothing open", esc_drop_arrival));
+        end else begin
+          if (ledger_arrival[0] != int'(esc_drop_arrival))
+            fail_check($sformatf(
+                       "ledger: esc_drop for arrival %0d, oldest open is %0d",
+                       esc_drop_arrival,
+                       ledger_arrival[0]
+                       ));
+          else if (ledger_granted[0] && !ledger_aborted[0])
+            fail_check($sformatf("ledger: esc_drop for arrival %0d, copy not aborted",
+                                 esc_drop_arrival));
+          else pass_check();
+          if (ledger_deadline[0] != 0) begin
+            drain_drops++;
+            if (!restart) drain_drops_after_fall++;
+          end else if (restart && !ledger_restart_prev) begin
+            edge_drops++;
+          end
+          void'(ledger_arrival.pop_front());
+          void'(ledger_granted.pop_front());
+          void'(ledger_aborted.pop_front());
+          void'(ledger_deadline.pop_front());
+        end
+      end
+
+      // A completed copy ends the oldest open escalation
+      if (m_esc_valid && m_esc_ready && m_esc_beat == 3'(BLOCK_BEATS - 1)) begin
+        ledger_copies++;
+        if (ledger_arrival.size() == 0 || !ledger_granted[0] || ledger_aborted[0]) begin
+          fail_check("ledger: copy completed with no granted escalation");
+        end else begin
+          pass_check();
+          void'(ledger_arrival.pop_front());
+          void'(ledger_granted.pop_front());
+          void'(ledger_aborted.pop_front());
+          void'(ledger_deadline.pop_front());
+        end
+      end
+
+      // The grant goes to the oldest open escalation
+      if (m_esc_req && m_esc_grant) begin
+        if (ledger_arrival.size() == 0 || ledger_granted[0])
+          fail_check("ledger: grant with no waiting escalation");
+        else if (int'(m_esc_tag[`TRO_ARRIVAL_W-1:0]) != ledger_arrival[0])
+          fail_check($sformatf("ledger: request for arrival %0d, oldest open is %0d",
+                               m_esc_tag[`TRO_ARRIVAL_W-1:0], ledger_arrival[0]));
+        else ledger_granted[0] = 1'b1;
+      end
+
+      // Restart rises: every open escalation is due within DRAIN_CYCLES
+      if (restart && !ledger_restart_prev && ledger_arrival.size() != 0) begin
+        if (ledger_waiting_prev) drain_rises_request++;
+        for (int i = 0; i < ledger_arrival.size(); i++) begin
+          if (ledger_granted[i] && !ledger_aborted[i]) begin
+            fail_check($sformatf("ledger: copy of arrival %0d open at restart without m_esc_abort",
+                                 ledger_arrival[i]));
+            ledger_aborted[i] = 1'b1;
+          end
+          if (ledger_granted[i]) drain_rises_copy++;
+          if (ledger_deadline[i] == 0) ledger_deadline[i] = cycle + DRAIN_CYCLES - 1;
+        end
+      end
+      ledger_restart_prev = restart;
+      ledger_waiting_prev = m_esc_req && !m_esc_grant && !m_esc_refuse;
+
+      // Drains that did not end in time
+      for (int i = 0; i < ledger_arrival.size(); i++)
+      if (ledger_deadline[i] > 0 && cycle > ledger_deadline[i]) begin
+        fail_check($sformatf("ledger: arrival %0d not drained within %0d cycles of restart",
+                             ledger_arrival[i], DRAIN_CYCLES));
+        ledger_deadline[i] = -1;
+      end
+
+      // Escalate verdicts open an escalation
+      if (m_verdict_escalate) begin
+        ledger_verdicts++;
+        ledger_arrival.push_back(int'(m_verdict_arrival));
+        ledger_granted.push_back(1'b0);
+        ledger_aborted.push_back(1'b0);
+        ledger_deadline.push_back(0);
+      end
+
+      open_drains = 0;
+      for (int i = 0; i < ledger_arrival.size(); i++) if (ledger_deadline[i] > 0) open_drains++;
+      drain_left <= open_drains;
+    end
+  end
 
   // Checks and the final line
 
@@ -346,8 +485,8 @@ module tb_hard_decoder;
     u_responder.set_policy(1000, 0, 0, 2, 1000, 0);
     u_responder.hold_ready_low = 1'b0;
     waited = 0;
-    while ((u_mon.esc_head != u_mon.esc_tail || u_mon.pend_vector.size() != 0)
-           && waited < ESCALATION_TIMEOUT) begin
+    while ((u_mon.esc_head != u_mon.esc_tail || u_mon.pend_vector.size() != 0 ||
+            ledger_arrival.size() != 0) && waited < ESCALATION_TIMEOUT) begin
       @(posedge clk);
       drive_idle();
       waited++;
@@ -623,6 +762,165 @@ module tb_hard_decoder;
     drain_escalations();
   endtask
 
+  // Restart against escalations in each state. Each case sends escalating
+  // blocks with the answers it needs, raises restart at a chosen cycle and
+  // then counts the ends in the ledger.
+  localparam int EVENT_TIMEOUT = 200;
+
+  task automatic expect_count(input string what, input int got, input int want);
+    if (got != want) fail_check($sformatf("restart_drain: %s %0d, expected %0d", what, got, want));
+    else pass_check();
+  endtask
+
+  task automatic raise_restart();
+    @(posedge clk);
+    restart <= 1'b1;
+    drive_idle();
+  endtask
+
+  task automatic lower_restart(input int after);
+    repeat (after - 1) begin
+      @(posedge clk);
+      drive_idle();
+      drv_valid <= chance(500);
+    end
+    @(posedge clk);
+    restart <= 1'b0;
+    drive_idle();
+  endtask
+
+  // Waits on the falling edge, where the cycle's outputs are settled
+  task automatic wait_copy_beat(input int beat);
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(m_esc_valid && m_esc_ready && m_esc_beat == 3'(beat)) && waited < EVENT_TIMEOUT);
+    if (waited >= EVENT_TIMEOUT) fail_check($sformatf("restart_drain: copy beat %0d never sent", beat));
+  endtask
+
+  task automatic wait_frame_beat(input int beat);
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(m_frame_valid && m_frame_beat == 3'(beat)) && waited < EVENT_TIMEOUT);
+    if (waited >= EVENT_TIMEOUT) fail_check($sformatf("restart_drain: frame beat %0d never came", beat));
+  endtask
+
+  task automatic wait_refusal();
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(m_esc_req && m_esc_refuse) && waited < EVENT_TIMEOUT);
+    if (waited >= EVENT_TIMEOUT) fail_check("restart_drain: request never refused");
+  endtask
+
+  task automatic test_restart_drain();
+    int drops;
+    int copies;
+    int verdicts;
+    int rises_copy;
+    int rises_request;
+    int after_fall;
+    int edges;
+    $display("test restart_drain");
+    wait_quiet(4);
+
+    // Copy stalled after three words, five waiting behind it, long restart
+    drops = drain_drops;
+    rises_copy = drain_rises_copy;
+    u_responder.set_policy(1000, 0, 1000, 0, 1000, 0);
+    u_responder.hold_ready_low = 1'b0;
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(0);
+    wait_copy_beat(2);
+    u_responder.hold_ready_low = 1'b1;
+    for (int i = 0; i < HOLD_SLOTS - 1; i++) send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(30);
+    expect_count("open before the copy restart", ledger_arrival.size(), HOLD_SLOTS);
+    raise_restart();
+    lower_restart(12);
+    u_responder.hold_ready_low = 1'b0;
+    wait_quiet(10);
+    expect_count("drops after the copy restart", drain_drops - drops, HOLD_SLOTS);
+    expect_count("aborted copies", drain_rises_copy - rises_copy, 1);
+
+    // Request unanswered, five waiting, restart of one cycle and a block
+    // right after it, so the drain runs past the fall
+    drops = drain_drops;
+    rises_request = drain_rises_request;
+    after_fall = drain_drops_after_fall;
+    u_responder.set_policy(0, 0, 0, 0, 1000, 0);
+    for (int i = 0; i < HOLD_SLOTS; i++) send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(30);
+    expect_count("open before the request restart", ledger_arrival.size(), HOLD_SLOTS);
+    raise_restart();
+    end_restart_with_block(pick(ok_vectors));
+    wait_quiet(40);
+    expect_count("drops after the request restart", drain_drops - drops, HOLD_SLOTS);
+    expect_count("withdrawn requests", drain_rises_request - rises_request, 1);
+    if (drain_drops_after_fall == after_fall) fail_check("restart_drain: no drop after the fall");
+    else pass_check();
+
+    // Restart in the cycle of an escalate verdict: the verdict never comes,
+    // so only the block waiting ahead of it is dropped
+    drops = drain_drops;
+    verdicts = ledger_verdicts;
+    expect_count("open before the verdict restart", ledger_arrival.size(), 0);
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(30);
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(0);
+    wait_frame_beat(BLOCK_BEATS - 2);
+    raise_restart();
+    lower_restart(3);
+    wait_quiet(10);
+    expect_count("verdicts with a restart on the second", ledger_verdicts - verdicts, 1);
+    expect_count("drops with a restart on a verdict", drain_drops - drops, 1);
+
+    // Restart in the cycle after an escalate verdict: that block is dropped
+    drops = drain_drops;
+    verdicts = ledger_verdicts;
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(0);
+    wait_frame_beat(BLOCK_BEATS - 1);
+    raise_restart();
+    lower_restart(2);
+    wait_quiet(10);
+    expect_count("verdicts with a restart after one", ledger_verdicts - verdicts, 1);
+    expect_count("drops with a restart after a verdict", drain_drops - drops, 1);
+
+    // Restart in the cycle after a refusal: its drop is already on its way
+    drops = drain_drops;
+    edges = edge_drops;
+    u_responder.set_policy(0, 1000, 0, 0, 1000, 0);
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(0);
+    wait_refusal();
+    raise_restart();
+    lower_restart(4);
+    wait_quiet(10);
+    expect_count("drops in the rising cycle", edge_drops - edges, 1);
+    expect_count("drain drops after a refusal", drain_drops - drops, 0);
+
+    // Restart in the cycle after the last copy word: the queue owns the block
+    drops = ledger_drops;
+    copies = ledger_copies;
+    u_responder.set_policy(1000, 0, 1000, 0, 1000, 0);
+    send_block(pick(escalating_vectors), 0, 0, BLOCK_BEATS);
+    wait_quiet(0);
+    wait_copy_beat(BLOCK_BEATS - 1);
+    raise_restart();
+    lower_restart(4);
+    wait_quiet(10);
+    expect_count("copies before the restart", ledger_copies - copies, 1);
+    expect_count("drops after a finished copy", ledger_drops - drops, 0);
+    expect_count("escalations left open", ledger_arrival.size(), 0);
+    drain_escalations();
+  endtask
+
   task automatic test_reset_traffic();
     $display("test reset_traffic");
     u_responder.set_policy(800, 200, 100, 4, 700, 20);
@@ -771,6 +1069,11 @@ module tb_hard_decoder;
     check_cover("esc_withdrawal", u_mon.esc_withdrawals);
     check_cover("esc_drop", u_mon.esc_drops);
     check_cover("restart_copy_abort", u_mon.restart_copy_aborts);
+    check_cover("restart_drain_drop", drain_drops);
+    check_cover("restart_drain_after_fall", drain_drops_after_fall);
+    check_cover("restart_drain_copy", drain_rises_copy);
+    check_cover("restart_drain_request", drain_rises_request);
+    check_cover("restart_edge_drop", edge_drops);
     check_cover("through_adapter_blocks", adapter_blocks);
     $display("verdict latency %0d cycles, %0d verdicts", u_mon.latency_max_seen, u_mon.verdicts);
   endtask
@@ -812,12 +1115,16 @@ module tb_hard_decoder;
     test_escalation();
     test_overwrite_race(24);
     test_restart();
+    test_restart_drain();
     test_reset_traffic();
     test_random_restarts(40);
     test_through_adapter(4);
 
     wait_quiet(40);
     u_mon.final_check();
+    if (ledger_arrival.size() != 0)
+      fail_check($sformatf("ledger: %0d escalations never ended", ledger_arrival.size()));
+    else pass_check();
     check_covers();
     finish_test();
   end
