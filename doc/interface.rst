@@ -1394,6 +1394,11 @@ becomes usable. When it reaches ``BUNDLE_TIMEOUT`` the end discards and
 counts the flits queued for the bundle at the switch outputs and in its
 replay data entries (their credits are returned), raises the interrupt, and
 makes the bundle requesting, so the next path that comes up initializes it.
+One cycle later the end also initializes the bundle on its own side, as a
+global reset would: it zeroes the bundle's BSNs, credits and reorder windows
+and discards the flits held in those windows, counted as initialization
+discards. The partner zeroes its side when it answers the request, so both
+ends start the bundle again from BSN 0.
 
 Errors
 ------

@@ -44,7 +44,7 @@ Every valid and ready pair in this page follows the usual stream rule: once vali
 
 The fixed latency is 18 cycles: frame beat b leaves 11 + b cycles after the cycle in which beat 7 arrived, and the verdict comes with frame beat 7. The bits-corrected count adds every correction of the four half-passes, so a bit corrected twice counts twice. A valid beat in the same cycle as ``s_blk_abort`` is dropped with the partial block.
 
-The soft hold keeps the raw beats (data in the low 512 bits, reliabilities above) of the last six blocks. Arrival writes are never delayed, and escalation copies use the free cycles. A copy whose slot is about to be overwritten ends with ``m_esc_abort``, and a request still waiting is withdrawn, each with an ``esc_drop`` pulse. A restart drops every block inside the decoder without a verdict or a drop pulse.
+The soft hold keeps the raw beats (data in the low 512 bits, reliabilities above) of the last six blocks. Arrival writes are never delayed, and escalation copies use the free cycles. A copy whose slot is about to be overwritten ends with ``m_esc_abort``, and a request still waiting is withdrawn, each with an ``esc_drop`` pulse. A restart drops the blocks still in the pipeline without a verdict, and ends each escalation that has not finished its copy with an ``esc_drop`` pulse, one a cycle within seven cycles of the restart (a copy in progress also gets ``m_esc_abort``).
 
 Product-code encoder
 ~~~~~~~~~~~~~~~~~~~~
@@ -153,7 +153,7 @@ The switch keeps the downstream credit G per output bundle and VC. A credit of p
 Flit store
 ~~~~~~~~~~
 
-``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule. ``bundle_usable`` of b is high when b has an enabled path.
+``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule. ``bundle_usable`` of b is high when b has an enabled path.
 
 Soft decoding
 ~~~~~~~~~~~~~

@@ -234,8 +234,9 @@ module tro_path_manager_chk #(
       a_init_pulse :
       assert property (@(posedge clk) after_reset && bundle_init[gb] |=> !bundle_init[gb]);
 
+      // An initialization answers the partner, or follows a timeout's flush
       a_init_answers :
-      assert property (@(posedge clk) after_reset && bundle_init[gb] |-> bundle_answering[gb]);
+      assert property (@(posedge clk) after_reset && bundle_init[gb] |-> bundle_answering[gb] || $past(bundle_flush[gb]));
 
       a_flush_pulse :
       assert property (@(posedge clk) after_reset && bundle_flush[gb] |=> !bundle_flush[gb]);

@@ -513,7 +513,9 @@ module tro_path_manager #(
                     end
 
                     usable_before_reg <= any_usable;
-                    init_reg <= initialize;
+                    // A timeout initializes the bundle locally one cycle after
+                    // its flush, so the flush counts the output queues first
+                    init_reg <= initialize || flush_reg;
                     flush_reg <= timeout;
                     enabled_reg <= any_enabled;
                 end
