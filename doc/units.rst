@@ -88,7 +88,7 @@ sections after it fix what each group carries and when.
 Path control
 ~~~~~~~~~~~~
 
-The path manager drives these signals for every path. All are registered.
+The path manager drives these signals for every path, from registers. The one exception is ``bundle_running``, which also reflects a link-state word offered in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +122,7 @@ Each taken hard-decoded flit gives, in one cycle and from registers:
 * ``m_ls_valid`` with the link-state word (``PSN_LOW`` included) and ``m_ctl_valid`` with the control info slot (payload bits 512 to 1023) of a control flit, whatever its epoch,
 * with ``rx_enable`` high and the flit's epoch equal to ``rx_epoch``: ``m_ack_valid`` for the record in its header (one position), or for every record with ``REC_VALID`` in a control flit; ``m_credit_valid`` for the header's credit VC, or both VCs from a control flit; ``m_rx_health_valid`` with ``RX_HEALTH``.
 
-An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit map of PSNs base + i and a 64-bit mask of the map bits the flit carried: eight bits at 8 * ``ACK_CHUNK`` for a header, all 64 for a control flit. Bits outside the mask are zero. The credit counts and records are passed as they arrived. The path manager qualifies credits (``credit_take`` and ``credit_load``) in the same cycle, and the top gates them on their way to the switch.
+An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit map of PSNs base + i and a 64-bit mask of the map bits the flit carried: eight bits at 8 * ``ACK_CHUNK`` for a header, all 64 for a control flit. Bits outside the mask are zero. The credit counts and records are passed as they arrived. The path manager qualifies credits (``credit_take`` and ``credit_load``) one cycle later, from registers, and the top delays the credits by one cycle and gates them on their way to the switch.
 
 A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
 
