@@ -28,13 +28,22 @@ SYN_UNITS := \
   tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo \
   tro_rr_arbiter tro_crc32_data tro_crc32_state tro_crc32_step \
   tro_flit_check ram_sp_hold ram_1r1w_deskew \
-  tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr
+  tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr \
+  tro_link_rx tro_link_tx tro_replay_buffer \
+  tro_esc_queue tro_soft_decoder tro_soft_rx tro_flit_store \
+  tro_switch_sched tro_multipath_sched tro_path_manager
 
 syn_common := tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo \
   tro_rr_arbiter tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check
 $(foreach unit,$(syn_common),$(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f))
 $(foreach unit,tro_rx_adapter tro_pc_encoder tro_hard_decoder,\
   $(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f rtl/path.f))
+
+$(foreach unit,tro_link_rx tro_link_tx tro_replay_buffer,\
+  $(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f rtl/link.f))
+$(foreach unit,tro_esc_queue tro_soft_decoder tro_soft_rx tro_flit_store tro_switch_sched \
+  tro_multipath_sched tro_path_manager,\
+  $(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f rtl/core.f))
 
 SYN_TOP_tro_csr := tro_csr
 SYN_LIST_tro_csr := rtl/csr.f
