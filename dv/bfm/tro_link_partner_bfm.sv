@@ -81,6 +81,12 @@ module tro_link_partner_bfm
   localparam int LOSS_LAST_DATA = 3;
   localparam int DAMAGE_LINE = 0;
   localparam int DAMAGE_CRC = 1;
+  localparam int DAMAGE_MISCORRECT = 2;
+
+  // Losses of received flits
+  localparam int RX_LOSS_DATA = 0;
+  localparam int RX_LOSS_ACK_CARRIER = 1;
+  localparam int RX_LOSS_CONTROL = 2;
 
   typedef struct {
     int path;
@@ -133,6 +139,12 @@ module tro_link_partner_bfm
   bit path_enable[PATHS];
   bit new_flit_path[PATHS];
 
+  // Test hooks: line signal per path, release held back, records ignored
+  bit rx_signal[PATHS];
+  bit hold_release = 1'b0;
+  bit record_blind[PATHS];
+  bit trace = 1'b0;
+
   // Counters
   longint cycle;
   int flits_sent[VCS];
@@ -158,9 +170,19 @@ module tro_link_partner_bfm
   int protocol_errors;
   int initializations;
   int lock_losses;
+  int rx_dropped;
+  int stall_window;
+  int stall_entries;
+  int stall_credit;
+  int stall_empty;
+  int miscorrections;
+  int miscorrections_checked;
 
   loss_t loss_requests[$];
   loss_done_t losses_done[$];
+  loss_t rx_loss_requests[$];
+  loss_done_t rx_losses_done[$];
+  logic [`TRO_PSN_W-1:0] last_header_base[POSITIONS];
 
   // Transmit lanes
   int tx_position[PATHS];
@@ -303,6 +325,15 @@ module tro_link_partner_bfm
     protocol_errors = 0;
     initializations = 0;
     lock_losses = 0;
+    rx_dropped = 0;
+    stall_window = 0;
+    stall_entries = 0;
+    stall_credit = 0;
+    stall_empty = 0;
+    miscorrections = 0;
+    miscorrections_checked = 0;
+    rx_losses_done.delete();
+    for (int q = 0; q < POSITIONS; q++) last_header_base[q] = '0;
     losses_done.delete();
     request_queue.delete();
     response_queue.delete();
@@ -368,6 +399,8 @@ module tro_link_partner_bfm
       position_cfg[p]  = p;
       path_enable[p]   = 1'b1;
       new_flit_path[p] = 1'b1;
+      rx_signal[p]     = 1'b1;
+      record_blind[p]  = 1'b0;
     end
   end
 
@@ -442,6 +475,7 @@ module tro_link_partner_bfm
     foreach (records[i]) begin
       q = records[i].path;
       if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
+      if (record_blind[q]) continue;
       // The base may trail the next PSN by a full window of 64, never lead it
       if (psn_newer(records[i].base, next_psn[q]))
         protocol_error($sformatf(
@@ -468,7 +502,7 @@ module tro_link_partner_bfm
     foreach (records[i]) begin
       q = records[i].path;
       if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
-      if (!records[i].nak) continue;
+      if (record_blind[q] || !records[i].nak) continue;
       x = records[i].base;
       if (psn_in_use(
               q
@@ -548,6 +582,7 @@ module tro_link_partner_bfm
 
   function automatic void release_in_order(input int vc);
     delivery_t flit;
+    if (hold_release) return;
     while (store_full[vc][head[vc]]) begin
       flit.payload = store_payload[vc][head[vc]];
       flit.vc = vc[0];
@@ -681,6 +716,50 @@ module tro_link_partner_bfm
     if (bsn_newer(count, credit_limit[vc])) credit_limit[vc] = count;
   endtask
 
+  // Received flits the bench asked to lose, as if the line had destroyed them
+  function automatic bit rx_loss_taken(input int p, input header_t h);
+    bit data;
+    bit news;
+    bit hit;
+    loss_done_t done;
+    data = h.kind == `TRO_KIND_DATA;
+    news = data && h.ack_base != last_header_base[h.ack_path];
+    last_header_base[h.ack_path] = h.ack_base;
+    hit = 1'b0;
+    foreach (rx_loss_requests[i]) begin
+      loss_t loss;
+      loss = rx_loss_requests[i];
+      if (loss.path != NO_PATH && loss.path != p) continue;
+      case (loss.kind)
+        RX_LOSS_DATA:
+        hit = data && (loss.vc < 0 || loss.vc == int'(h.vc)) &&
+            (loss.bsn < 0 || loss.bsn == int'(h.bsn)) && (loss.psn < 0 || loss.psn == int'(h.psn));
+        RX_LOSS_ACK_CARRIER: hit = news;
+        RX_LOSS_CONTROL: hit = !data;
+        default: hit = 1'b0;
+      endcase
+      if (hit) begin
+        done.kind = loss.kind;
+        done.path = p;
+        done.data = data;
+        done.replay = 1'b0;
+        done.vc = int'(h.vc);
+        done.bsn = int'(h.bsn);
+        done.psn = int'(h.psn);
+        done.record_position = int'(h.ack_path);
+        done.record_base = int'(h.ack_base);
+        done.cycle = cycle;
+        rx_losses_done.push_back(done);
+        $display("%s: cycle %0d loses a received flit on path %0d: kind %0d PSN %0d BSN %0d VC %0d",
+                 name, cycle, p, h.kind, h.psn, h.bsn, h.vc);
+        rx_loss_requests.delete(i);
+        rx_dropped++;
+        break;
+      end
+    end
+    return hit;
+  endfunction
+
   // One decoded block from path p
   task automatic receive_block(input int p, input block_t block);
     frame_t frame;
@@ -694,6 +773,8 @@ module tro_link_partner_bfm
     int own;
     int outcome;
     logic [`TRO_PAYLOAD_W-1:0] content;
+    logic [`TRO_LS_COUNTER_W-1:0] counter;
+    bit credit_fresh;
 
     ok = hard_decode(block, frame, corrected);
     blocks_received++;
@@ -713,6 +794,13 @@ module tro_link_partner_bfm
       return;
     end
     if (mode[p] == MODE_OFF) return;
+    if (trace)
+      $display(
+          "%s: cycle %0d path %0d got kind %0d epoch %0d PSN %0d BSN %0d VC %0d record %0d/%0d base %0d nak %0d credit %0d/%0d word %08h info %016h",
+          name, cycle, p, h.kind, h.epoch, h.psn, h.bsn, h.vc, h.ack_path, h.ack_epoch, h.ack_base,
+          h.ack_nak, h.credit_vc, h.credit_count, frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W],
+          frame[`TRO_PAYLOAD_LSB+`TRO_CTL_INFO_LSB+:64]);
+    if (rx_loss_taken(p, h)) return;
 
     control = h.kind == `TRO_KIND_CONTROL;
     content = frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W];
@@ -731,12 +819,18 @@ module tro_link_partner_bfm
       return;
     end
 
+    // Credits count only from a word at least as new as the newest applied,
+    // judged before the word itself is applied, and never while requesting
+    counter = word[`TRO_LS_COUNTER];
+    credit_fresh = !requesting &&
+        (!ls_newest_valid || counter == ls_newest || counter_newer(counter, ls_newest));
+
     // Link-state word, then the piggybacked record and credit
     take_link_state(p, word);
     queue_record(int'(h.ack_path), h.ack_epoch, h.ack_base, h.ack_nak,
                  WINDOW'(h.ack_map) << (`TRO_ACK_MAP_W * h.ack_chunk),
                  WINDOW'({`TRO_ACK_MAP_W{1'b1}}) << (`TRO_ACK_MAP_W * h.ack_chunk));
-    take_credit(int'(h.credit_vc), h.credit_count);
+    if (credit_fresh) take_credit(int'(h.credit_vc), h.credit_count);
 
     if (control) begin
       for (int q = 0; q < POSITIONS; q++) begin
@@ -746,15 +840,22 @@ module tro_link_partner_bfm
                      content[q*`TRO_CTL_RECORD_W+`TRO_CTL_REC_NAK],
                      content[q*`TRO_CTL_RECORD_W+10+:WINDOW], '1);
       end
-      take_credit(0, info[`TRO_CTL_CREDIT_REQ]);
-      take_credit(1, info[`TRO_CTL_CREDIT_RSP]);
+      if (credit_fresh) begin
+        take_credit(0, info[`TRO_CTL_CREDIT_REQ]);
+        take_credit(1, info[`TRO_CTL_CREDIT_RSP]);
+      end
       rx_control_next[p]  = info[`TRO_CTL_NEXT_PSN];
       rx_control_valid[p] = 1'b1;
       if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART) begin
         restart_seen_ack[p] = 1'b1;
         restart_req[p] = 1'b0;
       end
-      if (info[`TRO_CTL_INIT_ACK]) requesting = 1'b0;
+      // The answer that ends requesting loads the fresh counts
+      if (info[`TRO_CTL_INIT_ACK] && requesting) begin
+        requesting = 1'b0;
+        credit_limit[0] = info[`TRO_CTL_CREDIT_REQ];
+        credit_limit[1] = info[`TRO_CTL_CREDIT_RSP];
+      end
     end
 
     // Restart finishes on a flit with RESTART clear after both halves
@@ -955,6 +1056,16 @@ module tro_link_partner_bfm
       end
     end
 
+    // Block times in which a queued flit could not go out, by reason
+    if (!replay && usable(p) && new_flit_path[p] &&
+        (request_queue.size() != 0 || response_queue.size() != 0)) begin
+      if (psn_in_use(p) >= WINDOW - 1) stall_window++;
+      else if (free_entry(p) == NO_PATH) stall_entries++;
+      else if (!may_send(0) && !may_send(1)) stall_credit++;
+    end else if (!replay && usable(p) && new_flit_path[p]) begin
+      stall_empty++;
+    end
+
     if (!replay && usable(p) && new_flit_path[p] && psn_in_use(p) < WINDOW - 1) begin
       entry = free_entry(p);
       vc = may_send(1) ? 1 : may_send(0) ? 0 : -1;
@@ -1041,6 +1152,8 @@ module tro_link_partner_bfm
         done.record_base = int'(h.ack_base);
         done.cycle = cycle;
         losses_done.push_back(done);
+        $display("%s: cycle %0d damages a sent flit on path %0d: data %0d replay %0d PSN %0d BSN %0d VC %0d",
+                 name, cycle, p, data, replay, h.psn, h.bsn, h.vc);
         loss_requests.delete(i);
         break;
       end
@@ -1049,7 +1162,48 @@ module tro_link_partner_bfm
     tx_block[p] = encode(frame);
     if (damage == DAMAGE_LINE)
       for (int i = 0; i < BLOCK_W; i += 32) tx_block[p][i+:32] = tx_block[p][i+:32] ^ $urandom;
+    if (damage == DAMAGE_MISCORRECT) miscorrect(tx_block[p], frame);
     tx_block_valid[p] = 1'b1;
+  endtask
+
+  // Fifteen errors on a 4x4 product codeword: the row with three of them is
+  // completed to four, so both decoders see a clean block with a wrong frame
+  function automatic int remainder_of(input int position);
+    return int'(POWERS[(OVERALL-1-position)*PARITY_BITS+:PARITY_BITS]);
+  endfunction
+
+  function automatic void four_positions(input int limit, output int positions[4]);
+    int sum;
+    bit found;
+    found = 1'b0;
+    while (!found) begin
+      positions[0] = int'($urandom % limit);
+      positions[1] = int'($urandom % limit);
+      positions[2] = int'($urandom % limit);
+      if (positions[0] == positions[1] || positions[0] == positions[2] ||
+          positions[1] == positions[2])
+        continue;
+      sum = remainder_of(positions[0]) ^ remainder_of(positions[1]) ^ remainder_of(positions[2]);
+      positions[3] = sum == 0 ? OVERALL : position_of_remainder(PARITY_BITS'(sum));
+      found = positions[3] != positions[0] && positions[3] != positions[1] &&
+          positions[3] != positions[2] && positions[3] != LAST_INFO_ROW;
+    end
+  endfunction
+
+  task automatic miscorrect(inout block_t block, input frame_t frame);
+    int rows[4];
+    int columns[4];
+    frame_t decoded;
+    int corrected;
+    four_positions(LAST_INFO_ROW, rows);
+    four_positions(INFO_COLS, columns);
+    for (int i = 0; i < 4; i++)
+    for (int j = 0; j < 4; j++)
+    if (i != 0 || j != 0)
+      block[`TRO_ROW_W*rows[i]+columns[j]] = !block[`TRO_ROW_W*rows[i]+columns[j]];
+    miscorrections++;
+    if (hard_decode(block, decoded, corrected) && decoded != frame && !crc_ok(decoded))
+      miscorrections_checked++;
   endtask
 
   task automatic transmit(input int p, output logic valid, output logic [`TRO_BEAT_W-1:0] beat);
@@ -1078,6 +1232,18 @@ module tro_link_partner_bfm
   endtask
 
   // Bench requests
+
+  task automatic request_rx_loss(input int kind, input int path, input int vc, input int bsn,
+                                 input int psn);
+    loss_t loss;
+    loss.kind = kind;
+    loss.path = path;
+    loss.vc = vc;
+    loss.bsn = bsn;
+    loss.psn = psn;
+    loss.damage = DAMAGE_LINE;
+    rx_loss_requests.push_back(loss);
+  endtask
 
   task automatic request_loss(input int kind, input int path, input int vc, input int bsn,
                               input int psn, input int damage);
@@ -1129,7 +1295,7 @@ module tro_link_partner_bfm
   for (genvar p = 0; p < PATHS; p++) begin : g_rx
     tro_partner_rx_lanes u_lanes (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (rst_n && rx_signal[p]),
         .s_rx_valid (s_rx_valid[p]),
         .s_rx_data  (s_rx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W]),
         .m_blk_valid(blk_valid[p]),
@@ -1175,6 +1341,7 @@ module tro_link_partner_bfm
       apply_records();
       run_timers();
       update_link_state();
+      if (!hold_release) for (int vc = 0; vc < VCS; vc++) release_in_order(vc);
 
       for (int p = 0; p < path_total; p++) begin
         transmit(p, valid, beat);

@@ -27,6 +27,7 @@ module tro_traffic_source_bfm
   int response_permille = 500;
   logic [NODES-1:0] dest_mask = '1;
   int flit_limit = -1;
+  int size_limit = SIZE_MAX;
 
   // Progress
   int flits_sent[VCS];
@@ -57,7 +58,7 @@ module tro_traffic_source_bfm
     tag.source = SOURCE;
     tag.vc = ($urandom % 1000) < response_permille;
     tag.dest = pick_dest();
-    tag.count = tag.vc || $urandom_range(1) == 1 ? 1 + int'($urandom % SIZE_MAX) : 1;
+    tag.count = tag.vc || $urandom_range(1) == 1 ? 1 + int'($urandom % size_limit) : 1;
     tag.index = 0;
     tag.transaction = transactions;
     tag.serial = serial_of[tag.vc][tag.dest];

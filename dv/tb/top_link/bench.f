@@ -1,0 +1,27 @@
+-f rtl/top.f
+dv/macros/fakeram7_128x64.v
+dv/macros/fakeram7_2048x39.v
+dv/macros/fakeram7_256x256.v
+dv/macros/fakeram7_256x32.v
+dv/macros/fakeram7_64x256.v
+dv/macros/fakeregfile_128x64.v
+dv/checkers/tro_clock_gate_chk.sv
+dv/checkers/tro_crc32_data_chk.sv
+dv/checkers/tro_crc32_state_chk.sv
+dv/checkers/tro_csr_chk.sv
+dv/checkers/tro_fifo_chk.sv
+dv/checkers/tro_flit_check_chk.sv
+dv/checkers/tro_hard_decoder_chk.sv
+dv/checkers/tro_pc_encoder_chk.sv
+dv/checkers/tro_rr_arbiter_chk.sv
+dv/checkers/tro_rx_adapter_chk.sv
+dv/bfm/tro_partner_codec_pkg.sv
+dv/bfm/tro_phy_lane_bfm.sv
+dv/bfm/tro_partner_line.sv
+dv/bfm/tro_partner_rx_lanes.sv
+dv/bfm/tro_link_partner_bfm.sv
+dv/bfm/tro_traffic_source_bfm.sv
+dv/bfm/tro_delivery_scoreboard.sv
+dv/bfm/tro_apb_master_bfm.sv
+dv/bfm/tro_fast_path_mon.sv
+dv/tb/top_link/tb_top_link.sv
