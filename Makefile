@@ -13,6 +13,7 @@ JOBS ?= $(shell nproc)
 
 # Wall-clock limits in seconds
 BENCH_TIMEOUT ?= 900
+VERILATOR_BUILD_TIMEOUT ?= 3600
 CHECK_TIMEOUT ?= 600
 MUTANT_TIMEOUT ?= 600
 
@@ -125,7 +126,7 @@ $(BUILD)/test/%/prepare: FORCE
 	@scripts/check --key prepare:$* --out $@ -- scripts/run_bench prepare $* $(BUILD)/test/$*
 
 $(BUILD)/test/%/verilator/build: $(BUILD)/test/%/prepare
-	@scripts/check --key build:$*:verilator --out $@ -- scripts/run_bench build $* $(BUILD)/test/$*
+	@scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- scripts/run_bench build $* $(BUILD)/test/$*
 
 # A run waits for its bench's prepare step, and in Verilator for its build
 run_bench = $(word 1,$(subst /, ,$(1)))

@@ -194,9 +194,9 @@ module tro_replay_buffer_chk #(
   assert property (@(posedge clk) rst_n && (restart || path_down) |-> !s_sent_valid)
   else $error("tro_replay_buffer: transmission while the path is restarting");
 
+  // Link transmit knows no path number, so only the entry is checked
   a_sent_new_entry :
   assert property (@(posedge clk) rst_n && s_sent_valid && s_sent_new |->
-      s_sent_ref[`TRO_REF_PATH] == path_id &&
       s_sent_ref[`TRO_REF_ENTRY] == `TRO_REPLAY_ID_W'(free_entry))
   else $error("tro_replay_buffer: new flit reference is not free_entry of this path");
 

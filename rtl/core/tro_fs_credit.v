@@ -3,10 +3,13 @@
 // Credit grants of the flit store. Every bundle and VC owns its outstanding
 // credits (granted and not yet returned by a freed slot), takes them from its
 // reservation first and then from the shared pool, and never holds more than
-// the reorder window. Grants are checked against a pool figure that is one
-// cycle old, so we subtract the shared grants of the last cycle and hold the
-// pool after an initialization until its orphaned slots are counted. An
-// orphan is a released slot whose input bundle was initialized since.
+// the reorder window. Shared grants go round robin over the streams, starting
+// after the last stream that got one, so a loaded pool is split evenly and no
+// bundle and VC can hold the others to their reservations. Grants are checked
+// against a pool figure that is one cycle old, so we subtract the shared
+// grants of the last cycle and hold the pool after an initialization until
+// its orphaned slots are counted. An orphan is a released slot whose input
+// bundle was initialized since.
 module tro_fs_credit #(
     parameter BUNDLES = `TRO_BUNDLES,
     parameter SLOTS   = `TRO_STORE_SLOTS,
@@ -43,11 +46,14 @@ module tro_fs_credit #(
   localparam integer POOL_SLOTS = SLOTS - WRITERS;
   localparam [SUM_W-1:0] POOL = POOL_SLOTS[SUM_W-1:0];
   localparam [OUT_W-1:0] CAP = WINDOW[OUT_W-1:0];
+  localparam integer STREAM_TOTAL = BUNDLES * VCS;
+  localparam [RANK_W-1:0] TURNS = STREAM_TOTAL[RANK_W-1:0];
 
   reg [STREAMS*OUT_W-1:0] outstanding_reg;
   reg [STREAMS*CREDIT_W-1:0] granted_reg;
   reg [SUM_W-1:0] used_sum_reg;
   reg [RANK_W-1:0] shared_last_reg;
+  reg [RANK_W-1:0] first_reg;
   reg [2:0] holdoff_reg;
 
   // Pool still free for shared grants
@@ -63,15 +69,17 @@ module tro_fs_credit #(
   // grant goes through the pool until they are read
   wire pool_shared = (orphan_count != {(OUT_W) {1'b0}}) || (holdoff_reg != 3'd0);
 
-  reg [STREAMS-1:0] grant;
+  reg [STREAMS-1:0] grant_reserved;
+  reg [STREAMS-1:0] want_shared;
   reg [STREAMS-1:0] grant_shared;
   reg [SUM_W-1:0] used_sum;
-  reg [RANK_W-1:0] rank;
   reg [OUT_W-1:0] outstanding;
   reg [OUT_W-1:0] reserve;
   wire [STREAMS-1:0] init_stream;
 
   integer stream_index;
+  integer offset;
+  integer shift;
 
   genvar stream;
   generate
@@ -82,28 +90,68 @@ module tro_fs_credit #(
     end
   endgenerate
 
+  // Reservation grants and shared requests
   always @(*) begin
-    grant = {STREAMS{1'b0}};
-    grant_shared = {STREAMS{1'b0}};
+    grant_reserved = {STREAMS{1'b0}};
+    want_shared = {STREAMS{1'b0}};
     used_sum = {SUM_W{1'b0}};
-    rank = {RANK_W{1'b0}};
     for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
       outstanding = outstanding_reg[stream_index*OUT_W+:OUT_W];
       reserve = {1'b0, cfg_reserve[stream_index*SLOT_W+:SLOT_W]};
       used_sum = used_sum + {{(SUM_W - OUT_W) {1'b0}}, (outstanding > reserve) ? outstanding : reserve};
       if (!init_stream[stream_index] && (outstanding < CAP)) begin
         if ((outstanding < reserve) && !pool_shared && !pool_over) begin
-          grant[stream_index] = 1'b1;
+          grant_reserved[stream_index] = 1'b1;
         end else if (holdoff_reg == 3'd0) begin
-          if ({{(SUM_W - RANK_W) {1'b0}}, rank} < pool_free) begin
-            grant[stream_index] = 1'b1;
-            grant_shared[stream_index] = 1'b1;
-          end
-          rank = rank + 1'b1;
+          want_shared[stream_index] = 1'b1;
         end
       end
     end
   end
+
+  // Shared grants in turn from first_reg
+  reg [STREAMS-1:0] want_turn;
+  reg [STREAMS-1:0] grant_turn;
+  reg [RANK_W-1:0] rank;
+  reg [RANK_W-1:0] first_next;
+
+  always @(*) begin
+    want_turn = {STREAMS{1'b0}};
+    for (shift = 0; shift < STREAMS; shift = shift + 1) begin
+      if (first_reg == shift[RANK_W-1:0]) begin
+        for (offset = 0; offset < STREAMS; offset = offset + 1) begin
+          want_turn[offset] = want_shared[(offset+shift)%STREAMS];
+        end
+      end
+    end
+
+    grant_turn = {STREAMS{1'b0}};
+    rank = {RANK_W{1'b0}};
+    first_next = first_reg;
+    for (offset = 0; offset < STREAMS; offset = offset + 1) begin
+      if (want_turn[offset]) begin
+        if ({{(SUM_W - RANK_W) {1'b0}}, rank} < pool_free) begin
+          grant_turn[offset] = 1'b1;
+          first_next = first_reg + offset[RANK_W-1:0] + 1'b1;
+        end
+        rank = rank + 1'b1;
+      end
+    end
+    if (first_next >= TURNS) begin
+      first_next = first_next - TURNS;
+    end
+
+    grant_shared = {STREAMS{1'b0}};
+    for (shift = 0; shift < STREAMS; shift = shift + 1) begin
+      if (first_reg == shift[RANK_W-1:0]) begin
+        for (offset = 0; offset < STREAMS; offset = offset + 1) begin
+          grant_shared[(offset+shift)%STREAMS] = grant_turn[offset];
+        end
+      end
+    end
+  end
+
+  wire [STREAMS-1:0] grant = grant_reserved | grant_shared;
 
   // Outstanding and cumulative counts
   reg [RANK_W-1:0] shared_count;
@@ -121,6 +169,7 @@ module tro_fs_credit #(
       granted_reg <= {(STREAMS * CREDIT_W) {1'b0}};
       used_sum_reg <= {SUM_W{1'b0}};
       shared_last_reg <= {RANK_W{1'b0}};
+      first_reg <= {RANK_W{1'b0}};
       holdoff_reg <= 3'd0;
     end else begin
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
@@ -137,6 +186,7 @@ module tro_fs_credit #(
       end
       used_sum_reg <= used_sum;
       shared_last_reg <= shared_count;
+      first_reg <= first_next;
       if (init_valid) begin
         holdoff_reg <= HOLDOFF[2:0];
       end else if (holdoff_reg != 3'd0) begin
