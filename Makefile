@@ -146,12 +146,15 @@ $(MODEL_TEST_RESULT): FORCE
 mutants:
 	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)"
 
-# Formal proofs, one .sby file per cell in formal/, each with a prove task
-# (unbounded) and a cover task that shows the properties can be reached
+# Formal proofs, one .sby file per unit in formal/, each with a prove task
+# and a cover task that shows the properties can be reached. A proof that
+# does not close unbounded names its bounded tasks, whose depth its .sby states.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TASKS := prove cover
+FORMAL_TASKS_tro_flit_store := prove bounded deep cover
+formal_tasks = $(or $(FORMAL_TASKS_$(1)),$(FORMAL_TASKS))
 FORMAL_TIMEOUT ?= 900
-FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),$(BUILD)/formal/$(proof)_$(task).result))
+FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(call formal_tasks,$(proof)),$(BUILD)/formal/$(proof)_$(task).result))
 
 formal_task = $(lastword $(subst _, ,$(1)))
 formal_proof = $(patsubst %_$(call formal_task,$(1)),%,$(1))

@@ -340,6 +340,90 @@ concurrent assertion run in simulation. Thirty one-line mutants, drawn once
 across the units, must each be caught by a named test, with at most two
 waived for a stated reason.
 
+Flit store proof
+~~~~~~~~~~~~~~~~
+
+The flit store is proved at the formal size of the interface specification:
+two paths, one bundle, 16 slots, three writers and a reorder window of 4. A
+harness drives the writer and reader ports as the units description gives
+them and keeps its own table of who owns each slot (a writer, the reorder
+window, the switch or a reader), built from the ports alone. The solver
+picks one VC and one BSN to watch, as the FIFO proof watches one word, and
+the harness counts the releases of each VC from reset, so it knows which BSN
+each release carries. The payload banks are black boxes, because no
+property reads the payload.
+
+Only the slot range closes as an unbounded proof. The other properties did
+not close in 15 minutes of PDR, so they stand as bounded proofs from reset.
+``make formal`` runs the prove task (PDR) and the cover task, which reaches
+every outcome of the watched commit, a release of the watched flit, a slot
+read back and a release that waited four cycles. The bounded proofs run as
+``make $(BUILD)/formal/tro_flit_store_bounded.result`` (every property,
+depth 14) and ``make $(BUILD)/formal/tro_flit_store_deep.result``
+(outcome and release bound, depth 24).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Result
+   * - ``a_grant_slot_range``
+     - A write grant names one of the 16 slots
+     - Proved, unbounded
+   * - ``a_grant_slot_free``
+     - A write grant names a slot that nobody owns, so every granted write
+       finds a slot and no slot is owned twice
+     - Bounded, depth 14
+   * - ``a_release_stored``
+     - A release names a slot held by the reorder window, so a flit is
+       released once and a freed or duplicate slot never
+     - Bounded, depth 14
+   * - ``a_watch_outcome``
+     - A commit of the watched BSN is stored, a duplicate, beyond credit or
+       an old duplicate exactly as its distance from the head and the
+       watched entry give it
+     - Bounded, depth 24
+   * - ``a_watch_order``
+     - The release that carries the watched BSN is the flit stored with it,
+       with its destination
+     - Bounded, depth 14
+   * - ``a_watch_unique``
+     - The watched flit is never released in the place of another BSN
+     - Bounded, depth 14
+   * - ``a_watch_kept``
+     - The watched flit keeps its slot and stays within the window ahead of
+       the release until the switch takes it, so nothing stored is lost
+     - Bounded, depth 14
+   * - ``a_watch_progress``
+     - Once the watched flit is the next of its VC, the switch takes it
+       within 8 cycles
+     - Bounded, depth 24
+
+The proof assumes the following of its environment:
+
+- Reset is applied in the first cycle and may come again at any time.
+- A writer holds its request until the grant, sends word k in cycle G + 1 +
+  k, and raises its commit at any time after the grant, for the slot it was
+  given and with a fixed descriptor until done. It handles one flit at a
+  time. Keep, VC, BSN and destination are free, and the bundle is 0.
+- A reader requests only a slot that the switch has taken and no other
+  reader holds, one at a time, and holds the request until the grant.
+- Every destination routes to bundle 0, which stays usable, and the
+  reservations are one slot per VC. Initialization and timeouts are never
+  raised.
+- Ready is free, except that it is never low for three cycles in a row
+  while a release is offered. The readers need no fairness, because the
+  release does not wait for them.
+
+The checker of the flit store carries the same properties as concurrent
+assertions over every slot and BSN, with initialization, timeouts and
+unrouted flits included, and the flit store bench runs them in both
+simulators. There the progress bound is four cycles per bundle and VC, and
+a wait is not counted while ready stays low for longer or an initialization
+or timeout holds the release.
+
 Known issues
 ------------
 

@@ -1,4 +1,4 @@
-// Checker for tro_flit_store: port handshakes, slot ownership, release order and credits.
+// Checker for tro_flit_store: handshakes, ownership, release order, credits, formal properties
 // Reset is synchronous, so we qualify properties with rst_n as sampled rather
 // than with disable iff, which reads the reset after the clock edge.
 module tro_flit_store_chk #(
@@ -6,7 +6,8 @@ module tro_flit_store_chk #(
     parameter int BUNDLES = 4,
     parameter int SLOTS   = 512,
     parameter int WRITERS = 9,
-    parameter int WINDOW  = 256
+    parameter int WINDOW  = 256,
+    parameter int ADDR_W  = $clog2(SLOTS / 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +18,13 @@ module tro_flit_store_chk #(
     input logic [WRITERS-1:0] s_wr_grant,
     input logic [        8:0] s_wr_slot,
     input logic [WRITERS-1:0] s_commit_valid,
+    input logic [WRITERS-1:0] s_commit_keep,
+    input logic [WRITERS*9-1:0] s_commit_slot,
+    input logic [WRITERS*17-1:0] s_commit_desc,
     input logic [WRITERS-1:0] s_commit_done,
+    input logic [1:0] s_commit_outcome,
     input logic [  PATHS-1:0] s_rd_req,
+    input logic [PATHS*9-1:0] s_rd_slot,
     input logic [  PATHS-1:0] s_rd_grant,
     input logic [  PATHS-1:0] s_rd_valid,
     input logic               m_rel_valid,
@@ -35,7 +41,7 @@ module tro_flit_store_chk #(
     input logic [1:0] read_go,
     input logic [1:0] write_start,
     input logic [1:0] candidate_valid_reg,
-    input logic [15:0] candidate_addr_reg,
+    input logic [2*ADDR_W-1:0] candidate_addr_reg,
     input logic [17:0] read_slot,
     input logic release_drop,
     input logic release_step,
@@ -43,7 +49,14 @@ module tro_flit_store_chk #(
     input logic [BUNDLES*2-1:0] release_choice,
     input logic release_init,
     input logic [1:0] release_init_bundle,
-    input logic [BUNDLES*2*10-1:0] outstanding_reg
+    input logic [BUNDLES*2*10-1:0] outstanding_reg,
+    input logic [BUNDLES*2-1:0] credit_want,
+    input logic [BUNDLES*2-1:0] credit_shared,
+    input logic release_discard,
+    input logic [8:0] release_discard_slot,
+    input logic release_dropped,
+    input logic sweep_go,
+    input logic [8:0] sweep_slot
 );
 
   localparam int STREAMS = BUNDLES * 2;
@@ -136,7 +149,7 @@ module tro_flit_store_chk #(
 
     a_candidate_free :
     assert property (@(posedge clk) rst_n && candidate_valid_reg[group] |->
-        state_reg[{candidate_addr_reg[group*8+:8], group[0]}*3+:3] == SlotFree)
+        state_reg[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
     else $error("tro_flit_store: free-slot candidate of group %0d is owned", group);
   end
 
@@ -192,12 +205,342 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: %0d credits and %0d orphaned slots exceed %0d slots",
               outstanding_sum, orphans, POOL);
 
+  // Shared credits in turn: a stream that keeps asking is passed over by at
+  // most one shared grant to each other stream
+  int credit_passed[STREAMS];
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (!rst_n || !credit_want[stream] || credit_shared[stream]) begin
+        credit_passed[stream] <= 0;
+      end else begin
+        credit_passed[stream] <= credit_passed[stream] + $countones(credit_shared);
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_credit_turn
+    a_credit_turn :
+    assert property (@(posedge clk) rst_n |-> credit_passed[stream] < STREAMS)
+    else $error("tro_flit_store: stream %0d passed over by %0d shared credits", stream,
+                credit_passed[stream]);
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !(|s_wr_grant) && !(|s_rd_grant) &&
       !(|s_commit_done) && !m_rel_valid && !(|s_rd_valid) || !$past(
       !rst_n
   ))
   else $error("tro_flit_store: transfer offered in the cycle after reset");
+
+  // Properties of the formal proof, checked on every slot and BSN
+
+  localparam logic [2:0] OwnerFree = 3'd0;
+  localparam logic [2:0] OwnerWriter = 3'd1;
+  localparam logic [2:0] OwnerWindow = 3'd2;
+  localparam logic [2:0] OwnerSwitch = 3'd3;
+  localparam logic [2:0] OwnerReader = 3'd4;
+  localparam int ReadyWaitMax = 2;
+  localparam int ReleaseBound = 4 * STREAMS;
+
+  // Slot owners as seen from the ports. Discards at release, initialization
+  // and timeout are not visible there, so we take them from the store.
+  logic [2:0] owner[SLOTS];
+  logic [8:0] reader_slot[PATHS];
+  int reader_words[PATHS];
+
+  // Flits held per bundle and VC, and the BSN each release carries. A release
+  // shows on the port one cycle after the head moved, so the head is the count
+  // of releases and discards plus a release that appears this cycle.
+  bit held[STREAMS][1024];
+  logic [8:0] held_slot[STREAMS][1024];
+  logic [3:0] held_dest[STREAMS][1024];
+  int slot_stream[SLOTS];
+  logic [9:0] slot_bsn[SLOTS];
+  logic [9:0] moved[STREAMS];
+  logic [9:0] release_bsn_reg;
+  logic last_valid;
+  logic last_taken;
+  logic stale_release;
+
+  logic release_new;
+  logic release_taken;
+  logic release_leaves;
+  int release_stream;
+  logic [8:0] release_slot;
+  logic [9:0] release_bsn;
+  logic [9:0] head[STREAMS];
+  logic commit_done;
+  logic [8:0] done_slot;
+  logic done_keep;
+  logic done_stored;
+  int done_stream;
+  logic [9:0] done_bsn;
+  logic [3:0] done_dest;
+  logic [9:0] done_distance;
+  logic [1:0] done_expected;
+  logic release_in_order;
+  logic release_in_place;
+  int discard_stream;
+  logic [9:0] discard_bsn;
+  logic discard_held;
+  logic discard_in_order;
+  logic grant_free;
+  logic release_owned;
+  logic kept;
+  int kept_slot;
+
+  always_comb begin
+    release_new = m_rel_valid && (!last_valid || last_taken);
+    release_taken = m_rel_valid && m_rel_ready;
+    release_leaves = m_rel_valid && (m_rel_ready || release_dropped);
+    release_stream = int'({m_rel[10:9], m_rel[11]});
+    release_slot = m_rel[8:0];
+    release_bsn = release_new ? moved[release_stream] : release_bsn_reg;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      head[stream] = moved[stream] + 10'(release_new && (release_stream == stream));
+    end
+
+    commit_done = |s_commit_done;
+    done_slot = '0;
+    done_keep = 1'b0;
+    done_stream = 0;
+    done_bsn = '0;
+    done_dest = '0;
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (s_commit_done[writer]) begin
+        done_slot = s_commit_slot[writer*9+:9];
+        done_keep = s_commit_keep[writer];
+        done_stream = int'({s_commit_desc[writer*17+:2], s_commit_desc[writer*17+2]});
+        done_bsn = s_commit_desc[writer*17+3+:10];
+        done_dest = s_commit_desc[writer*17+13+:4];
+      end
+    end
+    done_stored   = commit_done && done_keep && (s_commit_outcome == 2'd0);
+    done_distance = done_bsn - head[done_stream];
+    if (int'(done_distance) < WINDOW) begin
+      done_expected = held[done_stream][done_bsn] ? 2'd1 : 2'd0;
+    end else begin
+      done_expected = done_distance[9] ? 2'd3 : 2'd2;
+    end
+
+    release_in_order = held[release_stream][release_bsn] &&
+        (held_slot[release_stream][release_bsn] == release_slot) &&
+        (held_dest[release_stream][release_bsn] == m_rel[17:14]);
+    release_in_place = (slot_stream[release_slot] == release_stream) &&
+        (slot_bsn[release_slot] == release_bsn);
+
+    // A commit at the head can be discarded in the cycle it is classified
+    if (done_stored && (done_slot == release_discard_slot)) begin
+      discard_stream = done_stream;
+      discard_bsn = done_bsn;
+      discard_held = 1'b1;
+    end else begin
+      discard_stream = (slot_stream[release_discard_slot] >= 0) ?
+          slot_stream[release_discard_slot] : 0;
+      discard_bsn = slot_bsn[release_discard_slot];
+      discard_held = (slot_stream[release_discard_slot] >= 0) &&
+          held[discard_stream][discard_bsn] &&
+          (held_slot[discard_stream][discard_bsn] == release_discard_slot);
+    end
+    discard_in_order = discard_held && (discard_bsn == head[discard_stream]);
+
+    grant_free = owner[s_wr_slot] == OwnerFree;
+    release_owned = owner[release_slot] == OwnerWindow;
+
+    // Held flits stay ahead of the release
+    kept = 1'b1;
+    kept_slot = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if ((owner[slot] == OwnerWindow) && (slot_stream[slot] >= 0) &&
+          held[slot_stream[slot]][slot_bsn[slot]] &&
+          (held_slot[slot_stream[slot]][slot_bsn[slot]] == 9'(slot)) &&
+          !(m_rel_valid && (release_slot == 9'(slot))) &&
+          (int'(10'(slot_bsn[slot] - head[slot_stream[slot]])) >= WINDOW)) begin
+        kept = 1'b0;
+        kept_slot = slot;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        owner[slot] <= OwnerFree;
+        slot_stream[slot] <= -1;
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        moved[stream] <= '0;
+        for (int bsn = 0; bsn < 1024; bsn++) held[stream][bsn] <= 1'b0;
+      end
+      for (int path = 0; path < PATHS; path++) reader_words[path] <= 0;
+      last_valid <= 1'b0;
+      last_taken <= 1'b0;
+      stale_release <= 1'b0;
+    end else begin
+      last_valid <= m_rel_valid;
+      last_taken <= release_taken;
+      release_bsn_reg <= release_bsn;
+
+      if (|s_wr_grant) owner[s_wr_slot] <= OwnerWriter;
+
+      if (commit_done) begin
+        if (done_stored) begin
+          owner[done_slot] <= OwnerWindow;
+          held[done_stream][done_bsn] <= 1'b1;
+          held_slot[done_stream][done_bsn] <= done_slot;
+          held_dest[done_stream][done_bsn] <= done_dest;
+          slot_stream[done_slot] <= done_stream;
+          slot_bsn[done_slot] <= done_bsn;
+        end else begin
+          owner[done_slot] <= OwnerFree;
+        end
+      end
+
+      // A release leaves when the switch takes it or a timeout drops it
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        moved[stream] <= moved[stream] + 10'(release_new && (release_stream == stream)) +
+            10'(release_discard && (discard_stream == stream));
+      end
+      if (release_taken) owner[release_slot] <= OwnerSwitch;
+      if (release_leaves && !stale_release) held[release_stream][release_bsn] <= 1'b0;
+
+      if (release_discard) begin
+        owner[release_discard_slot] <= OwnerFree;
+        held[discard_stream][discard_bsn] <= 1'b0;
+      end
+
+      for (int path = 0; path < PATHS; path++) begin
+        if (s_rd_grant[path]) begin
+          reader_slot[path]  <= s_rd_slot[path*9+:9];
+          reader_words[path] <= 6;
+          if (owner[s_rd_slot[path*9+:9]] == OwnerSwitch)
+            owner[s_rd_slot[path*9+:9]] <= OwnerReader;
+        end else if ((reader_words[path] != 0) && s_rd_valid[path]) begin
+          reader_words[path] <= reader_words[path] - 1;
+          if ((reader_words[path] == 1) && (owner[reader_slot[path]] == OwnerReader)) begin
+            owner[reader_slot[path]] <= OwnerFree;
+          end
+        end
+      end
+
+      if (sweep_go) owner[sweep_slot] <= OwnerFree;
+
+      // Initialization restarts the bundle's BSNs and discards what it holds.
+      // A release of that bundle already offered keeps its old BSN.
+      if (release_init) begin
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          if ((stream >> 1) == int'(release_init_bundle)) begin
+            moved[stream] <= '0;
+            for (int bsn = 0; bsn < 1024; bsn++) held[stream][bsn] <= 1'b0;
+          end
+        end
+      end
+      if (release_init && m_rel_valid && !release_leaves &&
+          ((release_stream >> 1) == int'(release_init_bundle))) begin
+        stale_release <= 1'b1;
+      end else if (release_leaves) begin
+        stale_release <= 1'b0;
+      end
+    end
+  end
+
+  // Cycles the head flit of each bundle and VC has waited while the switch
+  // kept ready low for at most ReadyWaitMax cycles and nothing held the release
+  int   ready_wait;
+  int   head_wait  [STREAMS];
+  logic fair;
+
+  assign fair = !release_drop && (ready_wait < ReadyWaitMax || m_rel_ready || !m_rel_valid);
+
+  always @(posedge clk) begin
+    if (!rst_n || !m_rel_valid || m_rel_ready) begin
+      ready_wait <= 0;
+    end else begin
+      ready_wait <= ready_wait + 1;
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (!rst_n || !fair || (release_taken && !stale_release && (release_stream == stream)) ||
+          !((m_rel_valid && !stale_release && (release_stream == stream)) ||
+            held[stream][head[stream]])) begin
+        head_wait[stream] <= 0;
+      end else begin
+        head_wait[stream] <= head_wait[stream] + 1;
+      end
+    end
+  end
+
+  a_grant_slot_free :
+  assert property (@(posedge clk) rst_n && (|s_wr_grant) |-> grant_free)
+  else
+    $error(
+        "tro_flit_store: slot %0d granted to a write while owned (%0d)", s_wr_slot, owner[s_wr_slot]
+    );
+
+  a_release_stored :
+  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_owned)
+  else
+    $error(
+        "tro_flit_store: release of slot %0d that holds no stored flit (%0d)",
+        release_slot,
+        owner[release_slot]
+    );
+
+  a_commit_outcome :
+  assert property (@(posedge clk) rst_n && commit_done && done_keep |->
+      s_commit_outcome == done_expected)
+  else
+    $error(
+        "tro_flit_store: stream %0d BSN %0d outcome %0d, expected %0d",
+        done_stream,
+        done_bsn,
+        s_commit_outcome,
+        done_expected
+    );
+
+  a_release_in_order :
+  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_in_order)
+  else
+    $error(
+        "tro_flit_store: release of slot %0d on stream %0d is not the flit of BSN %0d",
+        release_slot,
+        release_stream,
+        release_bsn
+    );
+
+  a_release_unique :
+  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_in_place)
+  else
+    $error(
+        "tro_flit_store: slot %0d released in the place of stream %0d BSN %0d",
+        release_slot,
+        release_stream,
+        release_bsn
+    );
+
+  a_discard_in_order :
+  assert property (@(posedge clk) rst_n && release_discard |-> discard_in_order)
+  else
+    $error(
+        "tro_flit_store: unrouted discard of slot %0d, stream %0d BSN %0d, head %0d",
+        release_discard_slot,
+        discard_stream,
+        discard_bsn,
+        head[discard_stream]
+    );
+
+  a_held_kept :
+  assert property (@(posedge clk) rst_n |-> kept)
+  else $error("tro_flit_store: held slot %0d fell behind the release", kept_slot);
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_progress
+    a_release_progress :
+    assert property (@(posedge clk) rst_n |-> head_wait[stream] < ReleaseBound)
+    else
+      $error(
+          "tro_flit_store: head flit of stream %0d waited %0d cycles", stream, head_wait[stream]
+      );
+  end
 
 endmodule
 
@@ -215,8 +558,13 @@ bind tro_flit_store tro_flit_store_chk #(
     .s_wr_grant         (s_wr_grant),
     .s_wr_slot          (s_wr_slot),
     .s_commit_valid     (s_commit_valid),
+    .s_commit_keep      (s_commit_keep),
+    .s_commit_slot      (s_commit_slot),
+    .s_commit_desc      (s_commit_desc),
     .s_commit_done      (s_commit_done),
+    .s_commit_outcome   (s_commit_outcome),
     .s_rd_req           (s_rd_req),
+    .s_rd_slot          (s_rd_slot),
     .s_rd_grant         (s_rd_grant),
     .s_rd_valid         (s_rd_valid),
     .m_rel_valid        (m_rel_valid),
@@ -231,7 +579,7 @@ bind tro_flit_store tro_flit_store_chk #(
     .read_go            (read_go),
     .write_start        (candidate_taken),
     .candidate_valid_reg(candidate_valid_reg),
-    .candidate_addr_reg (16'(candidate_addr_reg)),
+    .candidate_addr_reg (candidate_addr_reg),
     .read_slot          (read_slot),
     .release_drop       (pulse_go),
     .release_step       (u_reorder.step),
@@ -239,5 +587,12 @@ bind tro_flit_store tro_flit_store_chk #(
     .release_choice     (u_reorder.choice),
     .release_init       (pulse_go && pulse_init),
     .release_init_bundle(pulse_bundle),
-    .outstanding_reg    (u_credit.outstanding_reg)
+    .outstanding_reg    (u_credit.outstanding_reg),
+    .credit_want        (u_credit.want_shared),
+    .credit_shared      (u_credit.grant_shared),
+    .release_discard    (u_reorder.release_discard),
+    .release_discard_slot(u_reorder.release_discard_slot),
+    .release_dropped    (u_reorder.drop),
+    .sweep_go           (sweep_go),
+    .sweep_slot         (sweep_slot)
 );
