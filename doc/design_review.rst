@@ -14,7 +14,7 @@ initialization, the other on park, drain, wake, restart and path moves.
 "Protocol model (replay pipeline)" is the cycle-by-cycle model of the replay
 buffer. All three run in ``make model`` and hit a cover for each case they are
 named against. A bench name means a test of ``make test`` covers the case, and
-"not built yet" marks a case that no test or model covers today.
+"not covered yet" marks a case that no test or model covers today.
 
 First review
 ------------
@@ -39,7 +39,9 @@ First review
        that point at it. ACK, NAK and timeout act on data only with a
        matching generation. All events of one path in one cycle merge into
        one update.
-     - protocol model (replay pipeline), protocol model (messages)
+     - protocol model (replay pipeline), protocol model (messages),
+       ``replay_buffer`` bench (duplicate NAK records in one cycle, a NAK
+       next to the timer expiry, generation reuse)
    * - DR-2
      - A one-path bundle loses a flit, or its only alternate path is down.
        There is no other path to replay on and the bundle stops. When the
@@ -50,7 +52,8 @@ First review
        marks live in the data entries and survive a restart. Parked paths
        wake when the last usable path fails. The bundle timeout runs only
        while no path is usable or waking.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seed 5 (a one-path bundle
+       with losses, a two-path bundle whose alternate is down)
    * - DR-3
      - At low load each end drains a different path. Parking needs both
        sides, so nothing parks and both paths stay drained and powered.
@@ -74,7 +77,7 @@ First review
      - Latency tail, false health penalty
      - A control flit's next PSN beyond the base also confirms the gap, with
        the same hold-back while a block of the path is in soft decoding.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seed 7 (tail loss)
    * - DR-6
      - A delivered flit's ACK is lost, the head moves on and the path goes
        down. The replay arrives 30 BSNs behind the head, and the plan called
@@ -84,7 +87,9 @@ First review
      - Classification by d = (BSN - head) mod 1024 into window, beyond
        credit and old duplicate. The sender stays under 512 BSNs ahead of
        its oldest unacknowledged flit.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seed 8 (replays of flits
+       already delivered after their path went down), ``flit_store`` bench
+       (distances 255, 256, 511 and 512 from the head)
    * - DR-7
      - One end is reset alone in mid-traffic and restarts its BSNs at zero.
        The partner reads its new flits as old duplicates and drops them, and
@@ -93,7 +98,8 @@ First review
      - Bundle initialization exchange after reset, zeroing BSNs, credits and
        reorder windows and discarding held flits. The restart exchange sets
        the epoch explicitly.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seed 10 (this block reset
+       alone under traffic)
    * - DR-8
      - A path is moved to another bundle while down. Numbering paths by index
        renumbers the running paths, so ACK records land on the wrong path,
@@ -102,21 +108,23 @@ First review
      - Fixed bundle position per path, changed only while the path is down
        with no block in soft decoding. The restart exchange checks bundle
        and position.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seed 11 (position change
+       refused while up and taken while down, mismatch and repair)
    * - DR-9
      - Control flits on every idle block time make a lone data flit wait up
        to 11 cycles, which puts the fast path at 53 cycles.
      - Missed latency target
      - Slot write streamed during the final pass, commit on CRC, cut-through
        transmit. Pipeline of 37 cycles plus up to 11 behind a control flit.
-     - not built yet
+     - ``top_link`` seed 3 (lone flits arriving at every beat of the output's
+       block and at its marker)
    * - DR-10
      - The round trip plus the soft-decode hold needs 39 to 93 PSNs, against
        a 32-entry window, so every escalation stalls its path.
      - Replay sizing requirement missed
      - 32 data entries with a 64-entry PSN window, whole-window maps, and a
        replay timer above the round trip plus the longest hold.
-     - not built yet
+     - not covered yet: no top-level test holds a block in soft decoding
    * - DR-11
      - Soft results were to enter a path's link receive, which never has an
        8-cycle gap at line rate. The decoder holds its block for ever and the
@@ -124,7 +132,8 @@ First review
      - Hang of the soft path, false path down
      - A second flit check on the soft decoders' output writes the flit store
        directly and gives link receive a one-cycle event.
-     - not built yet
+     - not covered yet: the soft flit check is built, but no top-level test
+       escalates a block
    * - DR-12
      - With one store group full every write starts in the other, so the
        ninth writer waits nine cycles, not four. A one-frame buffer in link
@@ -132,7 +141,8 @@ First review
      - Data loss
      - Wait bound of nine cycles, two frames of buffering, and a PSN marked
        received only after the store has taken or discarded the flit.
-     - not built yet
+     - ``flit_store`` bench (one group held full, nine-cycle wait measured),
+       ``top_link`` seed 9 (store filling under backpressure)
    * - DR-13
      - In a burst the soft hold slot of an escalated block is overwritten
        before the copy into the escalation queue finishes.
@@ -140,7 +150,7 @@ First review
      - A copy that cannot finish in time is abandoned and counted as an
        overflow, which is NAKed.
      - ``hard_decoder`` bench (hold slot overwritten during a copy and
-       before an answer); the NAK side is not built yet
+       before an answer); the NAK side is not covered yet
 
 Second review
 -------------
@@ -186,7 +196,8 @@ Second review
        fill, so the transmit valid drops only while the path is down or
        parked.
      - ``datapath_loop`` bench on the receive side (skewed lanes on
-       continuous traffic); transmit fill is not built yet
+       continuous traffic); ``top_link`` (every test checks that
+       ``m_tx_valid`` stays high from the first marker)
    * - SR-5
      - One direction of a path is noisy. Only the receiving end sees it, and
        that end does not send into the noisy direction, so the sending end
@@ -194,7 +205,7 @@ Second review
      - Missed bad-path target
      - Receive health bits in every header. The sender weights a path down
        when its own figure or the partner's report says so.
-     - not built yet
+     - not covered yet: the partner model sends no receive health
    * - SR-6
      - A block waits to enter the escalation queue, and meanwhile a later PSN
        arrives and the path NAKs the block. Its replay and a late soft result
