@@ -47,7 +47,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants formal coverage accuracy synth eq gls pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal coverage accuracy throughput synth eq gls pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -58,6 +58,7 @@ help:
 	@echo "make coverage  line and branch coverage of every bench and seed in Verilator (outside CI)"
 	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
+	@echo "make throughput  the top's throughput over 100,000 cycles (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make eq        every synthesized unit proved equal to its RTL (outside CI)"
 	@echo "make gls       benches on the synthesized netlists, from X (outside CI)"
@@ -141,6 +142,14 @@ $(BUILD)/test/%: $$(call run_needs,$$*) FORCE
 
 $(MODEL_TEST_RESULT): FORCE
 	@scripts/run_model_tests $@
+
+# The throughput target over 100,000 cycles, the top bench's throughput test
+# with a longer window (outside CI)
+THROUGHPUT_TIMEOUT ?= 10800
+throughput: $(BUILD)/test/top_link/prepare
+	@RUN_PLUSARGS=+throughput_cycles=100000 scripts/check --key throughput --out $(BUILD)/throughput/result \
+	  --timeout $(THROUGHPUT_TIMEOUT) -- scripts/run_bench run top_link sim 12 $(BUILD)/test/top_link
+	@grep -h 'throughput' $(BUILD)/throughput/result.log | grep -v '^tb_top_link: seed' || true
 
 # Mutants
 mutants:
