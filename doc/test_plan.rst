@@ -55,16 +55,37 @@ planned, and its status changes as the tests land.
    * - Protocol models
      - runs outside CI
      - ``make model``, messages and replay pipeline
-   * - Other unit benches and top-level tests
+   * - Replay buffer bench (``replay_buffer``)
+     - runs
+     - Full-size and 4-entry units against a model of the specification's
+       rules: ACK, NAK, timeout and path-down orders, events between paths,
+       flush, reads meeting copies, reset in mid-traffic
+   * - Flit store bench (``flit_store``)
+     - runs
+     - Classification at the window edges, a group held full, wrap,
+       initialization and timeout with flits held, credits
+   * - Soft decoder bench (``soft_decoder``)
+     - runs
+     - Two decoders bit-exact against the fixed-point model on 2,000 noise
+       blocks and directed stopping points, random start state
+   * - Top-level bench (``top_link``)
+     - runs
+     - Fourteen tests chosen by seed: bring-up, eight paths, latency, loss
+       and replay, short bundles, lost ACKs and miscorrection, wrap and tail
+       loss, duplicates, credits and backpressure, reset, restart and
+       position change, throughput, random
+   * - Other top-level tests (soft path, bad path, low load, registers)
      - planned
      -
    * - Formal proofs
-     - planned
-     - Replay buffer and flit store at 4 entries
+     - runs outside CI
+     - Flit store at 16 slots and a window of 4 (``make formal``); the
+       replay buffer is planned
    * - Mutation table
      - runs
-     - Rows of the common cells, adapter, encoder, hard decoder and register
-       block; the rest are drawn as their units pass their tests
+     - Rows of the common cells, adapter, encoder, hard decoder, register
+       block, flit store, replay buffer and soft decoder; the rest are drawn
+       as their units pass their tests
 
 Reference model
 ---------------
@@ -230,12 +251,12 @@ a cover for the case.
      - Replay buffer: two NAK records for one entry in one cycle, and a NAK
        with the timer expiry
      - protocol model (replay pipeline), protocol model (messages)
-     - planned
+     - runs in ``replay_buffer``
    * - DR-2
      - ``top_restart`` on a one-path bundle, and the last usable path going
        down with marked entries
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 5
    * - DR-3
      - ``top_low_load`` with both ends at low load
      - protocol model (messages)
@@ -247,28 +268,28 @@ a cover for the case.
    * - DR-5
      - Link receive: last data flit with a bad CRC, then control flits
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 7, at the top rather than in link receive alone
    * - DR-6
      - Flit store classification at d = 994, and ``top_wrap``
      - protocol model (messages)
-     - planned
+     - runs in ``flit_store`` (distances 255 to 512) and ``top_link`` seed 8
    * - DR-7
      - ``top_reset``, one end reset alone
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 10
    * - DR-8
      - Registers: bundle change refused while up, and ``top_errors`` with a
        mismatched position
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 11
    * - DR-9
      - ``top_latency``
      -
-     - planned
+     - runs in ``top_link`` seed 3
    * - DR-10
      - ``top_throughput``, escalations without path stalls
      -
-     - planned
+     - planned: ``top_link`` seed 12 measures throughput, but no top-level test escalates yet
    * - DR-11
      - ``top_throughput`` with soft results under full line load
      -
@@ -276,11 +297,11 @@ a cover for the case.
    * - DR-12
      - Flit store: nine writers with one group full
      -
-     - planned
+     - runs in ``flit_store`` and ``top_link`` seed 9
    * - DR-13
      - Hard decoder: escalation copy overrun by a burst
      -
-     - planned
+     - runs in ``hard_decoder``; the NAK side is planned
    * - SR-1
      - Link receive: soft-decoded flit with an old ACK record, credits and
        link-state word
@@ -299,7 +320,7 @@ a cover for the case.
      - Receive adapter: skewed lanes with gaps, and ``top_smoke`` checking
        that transmit valid never drops between blocks
      -
-     - planned
+     - runs in ``top_link``, every test
    * - SR-5
      - ``top_bad_path`` with noise in one direction only
      -

@@ -248,6 +248,12 @@ module tro_flit_store_chk #(
   logic [2:0] owner[SLOTS];
   logic [8:0] reader_slot[PATHS];
   int reader_words[PATHS];
+  int reader_left[PATHS];
+
+  // A reader can be granted again while the last two words of its previous
+  // read still arrive, so one granted read may wait behind the one in flight
+  logic queued_valid[PATHS];
+  logic [8:0] queued_slot[PATHS];
 
   // Flits held per bundle and VC, and the BSN each release carries. A release
   // shows on the port one cycle after the head moved, so the head is the count
@@ -286,6 +292,7 @@ module tro_flit_store_chk #(
   logic discard_held;
   logic discard_in_order;
   logic grant_free;
+  logic [2:0] grant_owner;
   logic release_owned;
   logic kept;
   int kept_slot;
@@ -345,7 +352,8 @@ module tro_flit_store_chk #(
     end
     discard_in_order = discard_held && (discard_bsn == head[discard_stream]);
 
-    grant_free = owner[s_wr_slot] == OwnerFree;
+    grant_owner = owner[s_wr_slot];
+    grant_free = grant_owner == OwnerFree;
     release_owned = owner[release_slot] == OwnerWindow;
 
     // Held flits stay ahead of the release
@@ -363,6 +371,13 @@ module tro_flit_store_chk #(
     end
   end
 
+  // Words still to come of the read in flight, after this cycle's word
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      reader_left[path] = reader_words[path] - int'((reader_words[path] != 0) && s_rd_valid[path]);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -373,7 +388,10 @@ module tro_flit_store_chk #(
         moved[stream] <= '0;
         for (int bsn = 0; bsn < 1024; bsn++) held[stream][bsn] <= 1'b0;
       end
-      for (int path = 0; path < PATHS; path++) reader_words[path] <= 0;
+      for (int path = 0; path < PATHS; path++) begin
+        reader_words[path] <= 0;
+        queued_valid[path] <= 1'b0;
+      end
       last_valid <= 1'b0;
       last_taken <= 1'b0;
       stale_release <= 1'b0;
@@ -411,16 +429,26 @@ module tro_flit_store_chk #(
       end
 
       for (int path = 0; path < PATHS; path++) begin
+        reader_words[path] <= reader_left[path];
+        if ((reader_words[path] == 1) && s_rd_valid[path] &&
+            (owner[reader_slot[path]] == OwnerReader)) begin
+          owner[reader_slot[path]] <= OwnerFree;
+        end
+
         if (s_rd_grant[path]) begin
-          reader_slot[path]  <= s_rd_slot[path*9+:9];
-          reader_words[path] <= 6;
           if (owner[s_rd_slot[path*9+:9]] == OwnerSwitch)
             owner[s_rd_slot[path*9+:9]] <= OwnerReader;
-        end else if ((reader_words[path] != 0) && s_rd_valid[path]) begin
-          reader_words[path] <= reader_words[path] - 1;
-          if ((reader_words[path] == 1) && (owner[reader_slot[path]] == OwnerReader)) begin
-            owner[reader_slot[path]] <= OwnerFree;
+          if (reader_left[path] == 0) begin
+            reader_slot[path]  <= s_rd_slot[path*9+:9];
+            reader_words[path] <= 6;
+          end else begin
+            queued_valid[path] <= 1'b1;
+            queued_slot[path]  <= s_rd_slot[path*9+:9];
           end
+        end else if (queued_valid[path] && (reader_left[path] == 0)) begin
+          queued_valid[path] <= 1'b0;
+          reader_slot[path]  <= queued_slot[path];
+          reader_words[path] <= 6;
         end
       end
 
@@ -474,7 +502,9 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && (|s_wr_grant) |-> grant_free)
   else
     $error(
-        "tro_flit_store: slot %0d granted to a write while owned (%0d)", s_wr_slot, owner[s_wr_slot]
+        "tro_flit_store: slot %0d granted to a write while owned (%0d)",
+        $sampled(s_wr_slot),
+        $sampled(grant_owner)
     );
 
   a_release_stored :

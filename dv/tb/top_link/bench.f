@@ -15,6 +15,17 @@ dv/checkers/tro_hard_decoder_chk.sv
 dv/checkers/tro_pc_encoder_chk.sv
 dv/checkers/tro_rr_arbiter_chk.sv
 dv/checkers/tro_rx_adapter_chk.sv
+dv/checkers/tro_esc_queue_chk.sv
+dv/checkers/tro_flit_store_chk.sv
+dv/checkers/tro_link_rx_chk.sv
+dv/checkers/tro_link_tx_chk.sv
+dv/checkers/tro_multipath_sched_chk.sv
+dv/checkers/tro_path_manager_chk.sv
+dv/checkers/tro_replay_buffer_chk.sv
+dv/checkers/tro_replay_bus_chk.sv
+dv/checkers/tro_soft_decoder_chk.sv
+dv/checkers/tro_soft_rx_chk.sv
+dv/checkers/tro_switch_sched_chk.sv
 dv/bfm/tro_partner_codec_pkg.sv
 dv/bfm/tro_phy_lane_bfm.sv
 dv/bfm/tro_partner_line.sv
