@@ -163,7 +163,7 @@ The queue loads a decoder with eight hold words in beat order (``m_load_valid`` 
 Write and read ports of the flit store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse that comes with the slot on the shared ``s_wr_slot``. The store grants one writer a cycle. The writer then drives payload word k with ``m_wr_valid`` in cycle G + 1 + k, where G is the grant cycle, so the six words go to banks 0 to 5 on consecutive cycles. When the flit check has finished it raises ``m_commit_valid`` with ``keep`` low to free the slot, or high with the bundle, VC, BSN and destination, and holds it until ``m_commit_done``. The store takes one commit a cycle and gives its outcome (stored, duplicate, beyond credit or old duplicate) on the shared outcome bus with ``m_commit_done``. A commit may come before the last word is written.
+A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse that comes with the slot on the shared ``s_wr_slot``. The store grants one writer a cycle. The writer then drives payload word k with ``m_wr_valid`` in cycle G + 1 + k, where G is the grant cycle, so the six words go to banks 0 to 5 on consecutive cycles. The grant never comes in the first cycle of a request, and a writer raises its next request no earlier than cycle G + 5, while word 4 is on the bus. One writer's grants are therefore at least six cycles apart, and a stream can follow the previous one without a gap. Link receive raises its next request in cycle G + 5 when a frame is waiting, so with no other writer its frames follow each other every six cycles. The soft flit check raises its next request only after its last word. When the flit check has finished it raises ``m_commit_valid`` with ``keep`` low to free the slot, or high with the bundle, VC, BSN and destination, and holds it until ``m_commit_done``. The store takes one commit a cycle and gives its outcome (stored, duplicate, beyond credit or old duplicate) on the shared outcome bus with ``m_commit_done``. A commit may come before the last word is written.
 
 A reader raises ``m_rd_req`` with the slot and holds it until ``m_rd_grant``, a one-cycle pulse. Payload word k then arrives with ``m_rd_valid`` in cycle G + 2 + k on the reader's own data bus, with no backpressure. The slot is freed and its credit returned once the read ends.
 

@@ -96,6 +96,11 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: commit done for a writer that does not hold a commit");
 
   for (genvar writer = 0; writer < WRITERS; writer++) begin : g_writer
+    a_wr_grant_late :
+    assert property (@(posedge clk) rst_n && $past(rst_n) && s_wr_grant[writer] |->
+        $past(s_wr_req[writer]))
+    else $error("tro_flit_store: writer %0d granted in the first cycle of its request", writer);
+
     a_commit_held :
     assert property (@(posedge clk) rst_n && s_commit_valid[writer] && !s_commit_done[writer]
         |=> !rst_n || s_commit_valid[writer])

@@ -102,8 +102,12 @@ module tro_link_rx_chk (
   else $error("tro_link_rx: m_wr_req still high after its grant");
 
   a_req_after_stream :
-  assert property (@(posedge clk) rst_n && m_wr_req |-> words_left <= 1)
-  else $error("tro_link_rx: write request while more than one word of the last grant is due");
+  assert property (@(posedge clk) rst_n && m_wr_req |-> words_left <= 2)
+  else $error("tro_link_rx: write request while more than two words of the last grant are due");
+
+  a_grant_after_stream :
+  assert property (@(posedge clk) rst_n && m_wr_grant |-> words_left <= 1)
+  else $error("tro_link_rx: write grant while more than one word of the last grant is due");
 
   a_words_after_grant :
   assert property (@(posedge clk) rst_n |-> m_wr_valid == (words_left > 0))

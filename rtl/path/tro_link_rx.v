@@ -92,6 +92,7 @@ module tro_link_rx (
   localparam integer LAST_WORD_INDEX = WORDS - 1;
   localparam [`TRO_BEAT_IDX_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[`TRO_BEAT_IDX_W-1:0];
   localparam [WORD_ADDR_W-1:0] LAST_WORD = LAST_WORD_INDEX[WORD_ADDR_W-1:0];
+  localparam [WORD_ADDR_W-1:0] NEXT_REQUEST_WORD = LAST_WORD - 1'b1;
   localparam [PENDING_TOTAL_W-1:0] PENDING_SHOWN_MAX = 7;
 
   // Control flit fields, offsets in payload word 0 and in the info word
@@ -131,9 +132,15 @@ module tro_link_rx (
   reg [ENTRIES-1:0] keep_reg;
   reg [`TRO_HDR_W-1:0] header_reg[0:ENTRIES-1];
   reg [`TRO_SLOT_ID_W-1:0] slot_reg[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] wp_reg;
+  reg req_reg;
 
   wire [ENTRY_W-1:0] alloc_pair = alloc_reg ^ 2'd2;
-  wire released_pair = !busy_reg[alloc_pair] || !store_reg[alloc_pair] || streamed_reg[alloc_pair];
+  wire pair_granted = granted_reg[alloc_pair] || (m_wr_grant && req_reg && (wp_reg == alloc_pair));
+
+  // A buffer is free for the next frame once its frame has the store grant,
+  // because the stream reads word k before the new frame writes it
+  wire released_pair = !busy_reg[alloc_pair] || !store_reg[alloc_pair] || pair_granted;
   wire alloc_free = !busy_reg[alloc_reg] && released_pair;
   wire alloc_take = beat_first && alloc_free;
   wire frame_is_data = (s_frame_data[`TRO_HDR_KIND] == `TRO_KIND_DATA);
@@ -202,8 +209,6 @@ module tro_link_rx (
   end
 
   // Store write port
-  reg [ENTRY_W-1:0] wp_reg;
-  reg req_reg;
   reg stream_reg;
   reg [WORD_ADDR_W-1:0] stream_word_reg;
   reg [ENTRY_W-1:0] stream_entry_reg;
@@ -212,7 +217,10 @@ module tro_link_rx (
 
   wire grant = m_wr_grant && req_reg;
   wire stream_last = stream_reg && (stream_word_reg == LAST_WORD);
-  wire port_ready = !stream_reg || stream_last;
+
+  // The next request goes out with word 4, so that its grant can come in
+  // cycle G + 6 and its words follow word 5 without a gap
+  wire port_ready = !stream_reg || (stream_word_reg >= NEXT_REQUEST_WORD);
   wire wp_waiting = busy_reg[wp_reg] && store_reg[wp_reg] && !granted_reg[wp_reg];
   wire wp_incoming = (wp_reg == alloc_reg) && alloc_take && frame_is_data;
   wire request_next = req_reg ? !m_wr_grant : (!restart && port_ready && (wp_waiting || wp_incoming));
