@@ -34,7 +34,8 @@ LISTS_top := rtl/top.f
 TOPS_top := tro_top
 
 # Units whose mutants run in CI, added when the unit's own tests pass
-MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr tro_flit_store
+MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr tro_flit_store \
+  tro_replay_buffer tro_soft_decoder
 
 # Simulators a bench runs in: the team simulator and Verilator
 SIMULATORS := sim verilator
