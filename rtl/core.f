@@ -20,3 +20,5 @@ rtl/core/tro_sd_extrinsic.v
 rtl/core/tro_sd_siso.v
 rtl/core/tro_sd_cross_check.v
 rtl/core/tro_pm_link_state.v
+rtl/core/tro_pm_health.v
+rtl/core/tro_pm_park.v

@@ -1,7 +1,7 @@
 `include "tro_defs.vh"
 
 // Path manager checks: power handshake, path control, restart exchange,
-// link-state word hold and bundle initialization
+// link-state word hold, bundle initialization, degrade, drain and park
 module tro_path_manager_chk #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -12,6 +12,19 @@ module tro_path_manager_chk #(
     input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input logic [     PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
     input logic [             `TRO_WEIGHT_W-1:0] cfg_weight_active,
+    input logic [             `TRO_WEIGHT_W-1:0] cfg_weight_degraded,
+    input logic [                           3:0] cfg_health_shift,
+    input logic [                           7:0] cfg_escalate_weight,
+    input logic [                           7:0] cfg_nak_weight,
+    input logic [                           7:0] cfg_timeout_weight,
+    input logic [                     PATHS-1:0] verdict_valid,
+    input logic [    PATHS*`TRO_CORRECTED_W-1:0] verdict_corrected,
+    input logic [                     PATHS-1:0] verdict_escalate,
+    input logic [                     PATHS-1:0] nak_event,
+    input logic [                     PATHS-1:0] timeout_event,
+    input logic [                     PATHS-1:0] window_empty,
+    input logic [                     PATHS-1:0] entries_free,
+    input logic [                     PATHS-1:0] slice_clock_enable,
     input logic [                     PATHS-1:0] phy_pwr_req,
     input logic [                     PATHS-1:0] phy_pwr_ack,
     input logic [                     PATHS-1:0] ls_valid,
@@ -58,7 +71,8 @@ module tro_path_manager_chk #(
                    path_restart, path_down, tx_enable, tx_epoch, rx_enable, rx_epoch,
                    credit_take, credit_load, ls_word_out, ctl_info_out, tx_state,
                    bundle_requesting, bundle_answering, bundle_running, bundle_init,
-                   bundle_flush, ev_power_timeout, ev_mismatch, ev_down}));
+                   bundle_flush, ev_power_timeout, ev_mismatch, ev_down, park, own_degraded,
+                   health, rx_health_out, slice_clock_enable}));
 
   a_reset_values :
   assert property (@(posedge clk) rst_n && $past(!rst_n) |->
@@ -66,11 +80,9 @@ module tro_path_manager_chk #(
       && rx_enable == '0 && path_usable == '0 && bundle_requesting == '1
       && bundle_answering == '0 && bundle_init == '0 && bundle_flush == '0);
 
-  // Health, degrade and park are built later and stay at their reset values
-  a_later_outputs_idle :
-  assert property (@(posedge clk) after_reset |->
-      park == '0 && own_degraded == '0 && health == '0 && rx_health_out == '0
-      && path_standby == '0);
+  // Slices see every reset
+  a_slice_clock_in_reset :
+  assert property (@(posedge clk) !rst_n |-> slice_clock_enable == '1);
 
   genvar gp;
   generate
@@ -79,6 +91,11 @@ module tro_path_manager_chk #(
       wire down = state == `TRO_PSTATE_DOWN;
       wire waking = state == `TRO_PSTATE_WAKING;
       wire active = state == `TRO_PSTATE_ACTIVE;
+      wire degraded = state == `TRO_PSTATE_DEGRADED;
+      wire draining = state == `TRO_PSTATE_DRAINING;
+      wire standby = state == `TRO_PSTATE_STANDBY;
+      wire usable = active || degraded;
+      wire [`TRO_TX_STATE_W-1:0] own_tx = tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
       wire [`TRO_SLOT_W-1:0] info = ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
       wire [`TRO_BUNDLE_ID_W-1:0] path_bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
       wire [`TRO_POSITION_W-1:0] position = cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
@@ -94,6 +111,18 @@ module tro_path_manager_chk #(
       logic was_active;
       logic ack_prev;
       logic [`TRO_WEIGHT_W-1:0] weight_cfg_prev;
+      logic [`TRO_WEIGHT_W-1:0] weight_degraded_prev;
+      logic was_usable;
+      logic was_draining;
+      logic was_standby;
+      logic was_tx_drained;
+      logic others_usable_prev;
+      logic [PATHS-1:0] member;
+      always_comb begin
+        for (int q = 0; q < PATHS; q++)
+          member[q] = q != gp && cfg_path_enable[q]
+              && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == path_bundle;
+      end
       logic exit_ok_prev;
       logic finish_ok_prev;
       logic tx_epoch_prev;
@@ -107,6 +136,12 @@ module tro_path_manager_chk #(
         was_active <= active;
         ack_prev <= phy_pwr_ack[gp];
         weight_cfg_prev <= cfg_weight_active;
+        weight_degraded_prev <= cfg_weight_degraded;
+        was_usable <= usable;
+        was_draining <= draining;
+        was_standby <= standby;
+        was_tx_drained <= own_tx == `TRO_TX_DRAINED;
+        others_usable_prev <= |(member & path_usable);
         exit_ok_prev <= cfg_path_enable[gp] && !phy_pwr_ack[gp] && pending_count[gp*3+:3] == 3'd0;
         finish_ok_prev <= ls_valid[gp] && (rx_enable[gp] || ctl_valid[gp]);
         tx_epoch_prev <= tx_epoch[gp];
@@ -114,16 +149,15 @@ module tro_path_manager_chk #(
         load_ok_prev <= ctl_valid[gp] && requesting_mine;
       end
 
-      // DEGRADED, DRAINING and STANDBY are not entered until health and
-      // parking are built
       a_state_legal :
-      assert property (@(posedge clk) after_reset |-> down || waking || active);
+      assert property (@(posedge clk) after_reset |-> down || waking || usable || draining || standby);
 
       a_request_follows_state :
-      assert property (@(posedge clk) after_reset |-> phy_pwr_req[gp] == !down);
+      assert property (@(posedge clk) after_reset |-> phy_pwr_req[gp] == !(down || standby));
 
       a_restart_in_down :
-      assert property (@(posedge clk) after_reset |-> path_restart[gp] == down && path_down[gp] == down);
+      assert property (@(posedge clk) after_reset |->
+          path_restart[gp] == (down || standby) && path_down[gp] == down && path_standby[gp] == standby);
 
       a_tx_enable_powered :
       assert property (@(posedge clk) after_reset && tx_enable[gp] |->
@@ -133,21 +167,95 @@ module tro_path_manager_chk #(
       assert property (@(posedge clk) after_reset && rx_enable[gp] |-> !down);
 
       a_usable_active :
-      assert property (@(posedge clk) after_reset |-> path_usable[gp] == active);
+      assert property (@(posedge clk) after_reset |-> path_usable[gp] == usable);
 
       a_weight :
       assert property (@(posedge clk) after_reset && was_settled |->
-          path_weight[gp*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] == (active ? weight_cfg_prev : '0));
+          path_weight[gp*`TRO_WEIGHT_W+:`TRO_WEIGHT_W]
+          == (active ? weight_cfg_prev : degraded ? weight_degraded_prev : '0));
+
+      // Drain and park
+      a_drain_from_usable :
+      assert property (@(posedge clk) after_reset && was_settled && draining && !was_draining |->
+          was_usable && others_usable_prev);
+
+      a_park_intent :
+      assert property (@(posedge clk) after_reset && park[gp] |-> draining || standby);
+
+      a_standby_after_drained :
+      assert property (@(posedge clk) after_reset && was_settled && standby && !was_standby |->
+          was_draining && was_tx_drained);
+
+      a_standby_leaves :
+      assert property (@(posedge clk) after_reset && was_settled && was_standby && !standby |-> waking || down);
+
+      a_draining_leaves :
+      assert property (@(posedge clk) after_reset && was_settled && was_draining && !draining |->
+          usable || standby || down);
+
+      a_drained_empty :
+      assert property (@(posedge clk) after_reset && was_settled && own_tx == `TRO_TX_DRAINED && !was_tx_drained |->
+          draining && $past(window_empty[gp] && entries_free[gp]));
+
+      a_clock_runs_unless_parked :
+      assert property (@(posedge clk) after_reset && !standby |-> slice_clock_enable[gp]);
+
+      // Health figure from its definition: each block folds in its own
+      // corrections and the NAKs and timeouts since the previous block, and
+      // the figure shows the result two cycles after the block
+      int unsigned naks_since;
+      int unsigned timeouts_since;
+      int unsigned expected;
+      logic update_d1;
+      logic update_d2;
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          naks_since <= 0;
+          timeouts_since <= 0;
+          expected <= 0;
+          update_d1 <= 1'b0;
+          update_d2 <= 1'b0;
+        end else begin
+          update_d1 <= verdict_valid[gp];
+          update_d2 <= update_d1;
+          if (verdict_valid[gp]) begin
+            int unsigned x;
+            int unsigned h;
+            x = verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]
+                + (verdict_escalate[gp] ? cfg_escalate_weight : 0)
+                + cfg_nak_weight * (naks_since + nak_event[gp])
+                + cfg_timeout_weight * (timeouts_since + timeout_event[gp]);
+            h = expected - (expected >> cfg_health_shift) + x;
+            expected <= h > 65535 ? 65535 : h;
+            naks_since <= 0;
+            timeouts_since <= 0;
+          end else begin
+            naks_since <= naks_since + nak_event[gp];
+            timeouts_since <= timeouts_since + timeout_event[gp];
+          end
+        end
+      end
+
+      a_health_figure :
+      assert property (@(posedge clk) after_reset && update_d2 |->
+          health[gp*`TRO_HEALTH_W+:`TRO_HEALTH_W] == expected[15:0]);
+
+      // Entering DOWN sets the own-degraded flag, unless a reset clears it
+      logic entered_down_prev;
+      always_ff @(posedge clk) entered_down_prev <= after_reset && was_settled && down && !was_down;
+
+      a_degraded_on_down :
+      assert property (@(posedge clk) after_reset && entered_down_prev |-> own_degraded[gp]);
 
       // Transitions
       a_down_exits_to_waking :
       assert property (@(posedge clk) after_reset && was_settled && was_down && !down |-> waking && exit_ok_prev);
 
       a_waking_finishes_on_flit :
-      assert property (@(posedge clk) after_reset && was_settled && was_waking && active |-> finish_ok_prev);
+      assert property (@(posedge clk) after_reset && was_settled && was_waking && usable |-> finish_ok_prev);
 
-      a_active_only_falls :
-      assert property (@(posedge clk) after_reset && was_settled && was_active |-> active || down);
+      a_usable_moves :
+      assert property (@(posedge clk) after_reset && was_settled && was_usable |-> usable || draining || down);
 
       a_down_counted :
       assert property (@(posedge clk) after_reset && was_settled |-> ev_down[gp] == (down && !was_down));
@@ -174,7 +282,9 @@ module tro_path_manager_chk #(
 
       a_tx_state :
       assert property (@(posedge clk) after_reset |->
-          tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] == (active ? `TRO_TX_UP : `TRO_TX_DOWN));
+          (usable ? own_tx == `TRO_TX_UP
+           : draining ? (own_tx == `TRO_TX_DRAINING || own_tx == `TRO_TX_DRAINED)
+           : standby ? own_tx == `TRO_TX_DRAINED : own_tx == `TRO_TX_DOWN));
 
       // Credit qualification follows its flit by one cycle
       a_take_after_word :
@@ -231,6 +341,19 @@ module tro_path_manager_chk #(
   genvar gb;
   generate
     for (gb = 0; gb < BUNDLES; gb++) begin : bundle_check
+      // One path of a bundle drains at a time
+      int draining_count;
+      always_comb begin
+        draining_count = 0;
+        for (int q = 0; q < PATHS; q++)
+          if (cfg_path_enable[q] && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == gb
+              && path_state[q*`TRO_PSTATE_W+:`TRO_PSTATE_W] == `TRO_PSTATE_DRAINING)
+            draining_count++;
+      end
+
+      a_one_drain :
+      assert property (@(posedge clk) after_reset |-> draining_count <= 1);
+
       a_init_pulse :
       assert property (@(posedge clk) after_reset && bundle_init[gb] |=> !bundle_init[gb]);
 
@@ -265,6 +388,19 @@ bind tro_path_manager tro_path_manager_chk #(
     .cfg_path_bundle  (cfg_path_bundle),
     .cfg_path_position(cfg_path_position),
     .cfg_weight_active(cfg_weight_active),
+    .cfg_weight_degraded(cfg_weight_degraded),
+    .cfg_health_shift (cfg_health_shift),
+    .cfg_escalate_weight(cfg_escalate_weight),
+    .cfg_nak_weight   (cfg_nak_weight),
+    .cfg_timeout_weight(cfg_timeout_weight),
+    .verdict_valid    (verdict_valid),
+    .verdict_corrected(verdict_corrected),
+    .verdict_escalate (verdict_escalate),
+    .nak_event        (nak_event),
+    .timeout_event    (timeout_event),
+    .window_empty     (window_empty),
+    .entries_free     (entries_free),
+    .slice_clock_enable(slice_clock_enable),
     .phy_pwr_req      (phy_pwr_req),
     .phy_pwr_ack      (phy_pwr_ack),
     .ls_valid         (ls_valid),

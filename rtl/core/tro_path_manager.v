@@ -2,10 +2,11 @@
 
 // Path manager. Each path leaves DOWN after the hold-off through the PHY
 // power handshake, then lane lock and the restart exchange on control flits
-// take it from WAKING to ACTIVE. Each bundle runs its initialization exchange
-// and its timeout here, and the link-state words are built and applied in
-// tro_pm_link_state. Health, degrade, drain, park and load are not built yet,
-// so their outputs keep their reset values.
+// take it from WAKING to ACTIVE or DEGRADED. A usable path drains when its
+// bundle consolidates, and parks in STANDBY once both ends show it drained.
+// Each bundle runs its initialization exchange and its timeout here. The
+// link-state words live in tro_pm_link_state, the health figures in
+// tro_pm_health and the load and park choices in tro_pm_park.
 module tro_path_manager #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -122,6 +123,21 @@ module tro_path_manager #(
     localparam GUARD_W = 11;
     localparam GUARD_CYCLES = 1024;
     localparam INFO_W = `TRO_CTL_EPOCH + 1;
+    localparam COUNT_W = `TRO_LS_COUNTER_W;
+    localparam H_W = `TRO_HEALTH_W;
+
+    // A drain is judged only after the last offer to the path has settled
+    localparam [TIMER_W-1:0] DRAIN_SETTLE = 20'd8;
+
+    // A drained path whose partner already showed PARK and DRAINED before it
+    // drained parks after this guard instead of on a newer word, because the
+    // partner parks on our word and sends no newer one. The guard exceeds
+    // twice the 112-cycle age limit of a word.
+    localparam GUARD_DRAINED_W = 9;
+    localparam [GUARD_DRAINED_W-1:0] PARK_GUARD = 9'd256;
+
+    // The slice clock stops only after the restart has cleared its pipeline
+    localparam [TIMER_W-1:0] GATE_DELAY = 20'd16;
 
     // Every bundle requests initialization from reset
     localparam [`TRO_LINK_STATE_W-1:0] RESET_WORD = 1 << `TRO_LS_INIT;
@@ -149,6 +165,106 @@ module tro_path_manager #(
     wire [BUNDLES*`TRO_POSITIONS-1:0] view_park;
     wire [BUNDLES*`TRO_POSITIONS*`TRO_TX_STATE_W-1:0] view_tx_state;
     wire [BUNDLES*`TRO_POSITIONS-1:0] view_restart;
+    wire [BUNDLES*COUNT_W-1:0] newest;
+
+    // Health, park and wake choices
+    wire [PATHS-1:0] own_flag;
+    wire [PATHS-1:0] over_down;
+    wire [PATHS-1:0] timeouts_down;
+    wire [PATHS*H_W-1:0] health_value;
+    wire [PATHS-1:0] in_draining;
+    wire [PATHS-1:0] in_standby;
+    wire [PATHS-1:0] path_view_park;
+    wire [PATHS-1:0] drain_start;
+    wire [PATHS-1:0] wake_one;
+    wire [BUNDLES-1:0] wake_demand;
+    wire [PATHS-1:0] park_flag;
+
+    tro_pm_health #(
+        .PATHS(PATHS)
+    ) path_health (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .cfg_health_shift     (cfg_health_shift),
+        .cfg_escalate_weight  (cfg_escalate_weight),
+        .cfg_nak_weight       (cfg_nak_weight),
+        .cfg_timeout_weight   (cfg_timeout_weight),
+        .cfg_degrade_threshold(cfg_degrade_threshold),
+        .cfg_recover_threshold(cfg_recover_threshold),
+        .cfg_down_threshold   (cfg_down_threshold),
+        .cfg_down_timeouts    (cfg_down_timeouts),
+        .cfg_health_hold      (cfg_health_hold),
+        .verdict_valid        (verdict_valid),
+        .verdict_corrected    (verdict_corrected),
+        .verdict_escalate     (verdict_escalate),
+        .nak_event            (nak_event),
+        .timeout_event        (timeout_event),
+        .window_empty         (window_empty),
+        .in_down              (in_down),
+        .health               (health_value),
+        .degraded             (own_flag),
+        .over_down            (over_down),
+        .timeouts_down        (timeouts_down)
+    );
+
+    tro_pm_park #(
+        .PATHS  (PATHS),
+        .BUNDLES(BUNDLES)
+    ) bundle_park (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_path_enable  (cfg_path_enable),
+        .cfg_path_bundle  (cfg_path_bundle),
+        .cfg_path_position(cfg_path_position),
+        .cfg_leader       (cfg_leader),
+        .cfg_low_load     (cfg_low_load),
+        .cfg_high_load    (cfg_high_load),
+        .cfg_park_hold    (cfg_park_hold),
+        .cfg_backlog_limit(cfg_backlog_limit),
+        .grant_valid      (grant_valid),
+        .grant_bundle     (grant_bundle),
+        .backlog          (backlog),
+        .usable           (usable),
+        .draining         (in_draining),
+        .standby          (in_standby),
+        .waking           (in_waking),
+        .view_park        (path_view_park),
+        .health           (health_value),
+        .drain_start      (drain_start),
+        .wake_one         (wake_one),
+        .wake_demand      (wake_demand),
+        .load             (bundle_load)
+    );
+
+    // Newest receive-health report of each bundle
+    reg [BUNDLES*`TRO_POSITIONS-1:0] report_reg;
+    reg [BUNDLES*`TRO_POSITIONS-1:0] report_next;
+    reg [BUNDLES*`TRO_POSITIONS-1:0] own_by_position;
+    integer r;
+    always @* begin
+        report_next = report_reg;
+        own_by_position = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+        for (r = 0; r < PATHS; r = r + 1) begin
+            if (rx_health_valid[r]) begin
+                report_next[cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS] =
+                    rx_health_in[r*`TRO_POSITIONS+:`TRO_POSITIONS];
+            end
+            if (cfg_path_enable[r]) begin
+                own_by_position[{
+                    cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
+                    cfg_path_position[r*`TRO_POSITION_W+:`TRO_POSITION_W]
+                }] = own_flag[r];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            report_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+        end else begin
+            report_reg <= report_next;
+        end
+    end
 
     tro_pm_link_state #(
         .PATHS  (PATHS),
@@ -159,7 +275,7 @@ module tro_path_manager #(
         .cfg_path_enable  (cfg_path_enable),
         .cfg_path_bundle  (cfg_path_bundle),
         .cfg_path_position(cfg_path_position),
-        .own_park         ({PATHS{1'b0}}),
+        .own_park         (park_flag),
         .own_tx_state     (own_tx_state),
         .own_restart      (restart_flag),
         .own_init         (requesting),
@@ -170,7 +286,8 @@ module tro_path_manager #(
         .credit_take      (credit_take),
         .partner_park     (view_park),
         .partner_tx_state (view_tx_state),
-        .partner_restart  (view_restart)
+        .partner_restart  (view_restart),
+        .newest           (newest)
     );
 
     generate
@@ -182,6 +299,12 @@ module tro_path_manager #(
             wire [`TRO_SLOT_W-1:0] ctl = ctl_info_in[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
             wire [`TRO_LINK_STATE_W-1:0] word = ls_word[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
             wire view_index_restart = view_restart[{bundle, position}];
+            wire view_index_park = view_park[{bundle, position}];
+            wire [`TRO_TX_STATE_W-1:0] view_index_tx_state =
+                view_tx_state[{bundle, position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
+            wire [COUNT_W-1:0] bundle_newest = newest[bundle*COUNT_W+:COUNT_W];
+            wire partner_flag = report_reg[{bundle, position}];
+            wire flagged = own_flag[gp] || partner_flag;
 
             reg [`TRO_PSTATE_W-1:0] state_reg;
             reg [`TRO_PSTATE_W-1:0] state_next;
@@ -194,12 +317,19 @@ module tro_path_manager #(
             reg wake_pending_reg;
             reg tx_epoch_reg;
             reg rx_epoch_reg;
+            reg park_reg;
+            reg drained_reg;
+            reg [COUNT_W-1:0] drained_newest_reg;
+            reg [GUARD_DRAINED_W-1:0] drained_time_reg;
+            reg partner_parked_reg;
 
             // State decode
             wire down = state_reg == `TRO_PSTATE_DOWN;
             wire waking = state_reg == `TRO_PSTATE_WAKING;
             wire standby = state_reg == `TRO_PSTATE_STANDBY;
+            wire draining = state_reg == `TRO_PSTATE_DRAINING;
             wire up = !down && !waking && !standby;
+            wire [`TRO_PSTATE_W-1:0] usable_state = flagged ? `TRO_PSTATE_DEGRADED : `TRO_PSTATE_ACTIVE;
 
             // Timers
             wire holdoff_done = phase_timer_reg >= cfg_holdoff;
@@ -221,12 +351,27 @@ module tro_path_manager #(
             wire finish = waking && (accepted_reg || accept) && (acked_reg || seen_ack)
                 && ls_valid[gp] && !word_restart && !mismatch;
 
-            // Causes of DOWN from a powered state
+            // Causes of DOWN from a powered state. The figure counts only
+            // once the path is up, so a restarted path can recover its figure
+            // on the control flits of its restart exchange.
             wire fault = !cfg_path_enable[gp] || lock_lost[gp] || rise_expired || mismatch
-                || wake_expired || (up && word_restart);
+                || wake_expired || (up && word_restart) || (up && over_down[gp])
+                || timeouts_down[gp];
 
-            wire wake_start = (wake_pending_reg || wake_all[bundle] || wake_req[gp])
-                && !phy_pwr_ack[gp];
+            // Drain and park
+            wire [COUNT_W-1:0] newest_distance = bundle_newest - drained_newest_reg;
+            wire newer_word = newest_distance != {COUNT_W{1'b0}} && !newest_distance[COUNT_W-1];
+            wire partner_drained = view_index_park && view_index_tx_state == `TRO_TX_DRAINED;
+            wire park_now = draining && drained_reg && partner_drained
+                && (newer_word || drained_time_reg >= PARK_GUARD);
+            wire drain_expired = phase_timer_reg >= cfg_drain_limit;
+            wire drain_cancel = drain_expired || wake_demand[bundle] || wake_all[bundle]
+                || wake_req[gp] || (partner_parked_reg && !view_index_park);
+            wire empty_now = window_empty[gp] && entries_free[gp] && phase_timer_reg >= DRAIN_SETTLE;
+
+            wire wake_call = wake_all[bundle] || wake_req[gp] || wake_one[gp]
+                || (standby && !view_index_park);
+            wire wake_start = (wake_pending_reg || wake_call) && !phy_pwr_ack[gp];
 
             always @* begin
                 state_next = state_reg;
@@ -241,7 +386,16 @@ module tro_path_manager #(
                         if (fault) begin
                             state_next = `TRO_PSTATE_DOWN;
                         end else if (finish) begin
-                            state_next = `TRO_PSTATE_ACTIVE;
+                            state_next = usable_state;
+                        end
+                    end
+                    `TRO_PSTATE_DRAINING: begin
+                        if (fault) begin
+                            state_next = `TRO_PSTATE_DOWN;
+                        end else if (park_now) begin
+                            state_next = `TRO_PSTATE_STANDBY;
+                        end else if (drain_cancel) begin
+                            state_next = usable_state;
                         end
                     end
                     `TRO_PSTATE_STANDBY: begin
@@ -254,6 +408,10 @@ module tro_path_manager #(
                     default: begin
                         if (fault) begin
                             state_next = `TRO_PSTATE_DOWN;
+                        end else if (drain_start[gp]) begin
+                            state_next = `TRO_PSTATE_DRAINING;
+                        end else begin
+                            state_next = usable_state;
                         end
                     end
                 endcase
@@ -264,6 +422,8 @@ module tro_path_manager #(
             wire next_standby = state_next == `TRO_PSTATE_STANDBY;
             wire next_active = state_next == `TRO_PSTATE_ACTIVE;
             wire next_degraded = state_next == `TRO_PSTATE_DEGRADED;
+            wire next_draining = state_next == `TRO_PSTATE_DRAINING;
+            wire next_drained = next_draining && (drained_reg || empty_now);
             wire next_powered = !next_down && !next_standby;
             wire next_accepted = next_powered && (accepted_reg || accept);
             wire next_acked = next_powered && (acked_reg || seen_ack);
@@ -272,7 +432,8 @@ module tro_path_manager #(
             always @* begin
                 case (state_next)
                     `TRO_PSTATE_ACTIVE, `TRO_PSTATE_DEGRADED: tx_state_next = `TRO_TX_UP;
-                    `TRO_PSTATE_DRAINING: tx_state_next = `TRO_TX_DRAINING;
+                    `TRO_PSTATE_DRAINING:
+                    tx_state_next = next_drained ? `TRO_TX_DRAINED : `TRO_TX_DRAINING;
                     `TRO_PSTATE_STANDBY: tx_state_next = `TRO_TX_DRAINED;
                     default: tx_state_next = `TRO_TX_DOWN;
                 endcase
@@ -309,6 +470,11 @@ module tro_path_manager #(
                     wake_pending_reg <= 1'b0;
                     tx_epoch_reg <= 1'b0;
                     rx_epoch_reg <= 1'b0;
+                    park_reg <= 1'b0;
+                    drained_reg <= 1'b0;
+                    drained_newest_reg <= {COUNT_W{1'b0}};
+                    drained_time_reg <= {GUARD_DRAINED_W{1'b0}};
+                    partner_parked_reg <= 1'b0;
                     usable_reg <= 1'b0;
                     standby_reg <= 1'b0;
                     restart_reg <= 1'b1;
@@ -352,8 +518,22 @@ module tro_path_manager #(
 
                     accepted_reg <= next_accepted;
                     acked_reg <= next_acked;
-                    wake_pending_reg <= next_standby
-                        && (wake_pending_reg || wake_all[bundle] || wake_req[gp]);
+                    wake_pending_reg <= next_standby && standby && (wake_pending_reg || wake_call);
+
+                    // Park intent from the start of a drain until the path
+                    // leaves DRAINING or STANDBY
+                    park_reg <= next_draining || (next_standby && park_reg);
+                    drained_reg <= next_drained;
+                    if (next_drained && !drained_reg) begin
+                        drained_newest_reg <= bundle_newest;
+                    end
+                    if (!next_drained) begin
+                        drained_time_reg <= {GUARD_DRAINED_W{1'b0}};
+                    end else if (~&drained_time_reg) begin
+                        drained_time_reg <= drained_time_reg + 1'b1;
+                    end
+                    partner_parked_reg <= next_draining && (partner_parked_reg || view_index_park);
+
                     if (next_waking && !waking) begin
                         tx_epoch_reg <= !tx_epoch_reg;
                     end
@@ -368,7 +548,8 @@ module tro_path_manager #(
                     tx_enable_reg <= next_powered && phy_pwr_ack[gp];
                     restart_req_reg <= next_waking && !next_acked;
                     credit_load_reg <= ctl_valid[gp] && ctl[`TRO_CTL_INIT_ACK] && requesting[bundle];
-                    clock_enable_reg <= !next_standby;
+                    clock_enable_reg <= !(next_standby && standby && phase_timer_reg >= GATE_DELAY
+                        && !pending[gp]);
                     if (next_active) begin
                         weight_reg <= cfg_weight_active;
                     end else if (next_degraded) begin
@@ -403,6 +584,10 @@ module tro_path_manager #(
             assign word_init[gp] = word[`TRO_LS_INIT];
             assign ctl_init_ack[gp] = ctl[`TRO_CTL_INIT_ACK];
             assign own_tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = tx_state_reg;
+            assign in_draining[gp] = draining;
+            assign in_standby[gp] = standby;
+            assign path_view_park[gp] = view_index_park;
+            assign park_flag[gp] = park_reg;
 
             // Outputs
             // The request is a block output, low from the moment rst_n falls
@@ -418,7 +603,8 @@ module tro_path_manager #(
             assign rx_enable[gp] = accepted_reg;
             assign rx_epoch[gp] = rx_epoch_reg;
             assign credit_load[gp] = credit_load_reg;
-            assign slice_clock_enable[gp] = clock_enable_reg;
+            // The slice clock runs through every reset
+            assign slice_clock_enable[gp] = clock_enable_reg || !rst_n;
             assign ls_word_out[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W] = word_out_reg;
             assign ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W] = {
                 {(`TRO_SLOT_W - INFO_W) {1'b0}}, info_reg
@@ -427,6 +613,10 @@ module tro_path_manager #(
             assign partner_tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = partner_tx_state_reg;
             assign partner_park[gp] = partner_park_reg;
             assign ev_down[gp] = ev_down_reg;
+            assign park[gp] = park_reg;
+            assign own_degraded[gp] = own_flag[gp];
+            assign partner_degraded[gp] = partner_flag;
+            assign health[gp*H_W+:H_W] = health_value[gp*H_W+:H_W];
             assign ev_mismatch[gp] = ev_mismatch_reg;
             assign ev_power_timeout[gp] = ev_power_timeout_reg;
         end
@@ -575,12 +765,19 @@ module tro_path_manager #(
     assign bundle_usable_positions = usable_positions_reg;
     assign bundle_parked = parked_positions_reg;
 
-    // Health, degrade, park and load outputs keep their reset values
-    assign rx_health_out = {(PATHS * `TRO_POSITIONS) {1'b0}};
-    assign park = {PATHS{1'b0}};
-    assign own_degraded = {PATHS{1'b0}};
-    assign partner_degraded = {PATHS{1'b0}};
-    assign health = {(PATHS * `TRO_HEALTH_W) {1'b0}};
-    assign bundle_load = {(BUNDLES * (`TRO_SLOT_ID_W + 1)) {1'b0}};
+    // Receive-health report sent on every path of a bundle
+    reg [PATHS*`TRO_POSITIONS-1:0] rx_health_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rx_health_reg <= {(PATHS * `TRO_POSITIONS) {1'b0}};
+        end else begin
+            for (r = 0; r < PATHS; r = r + 1) begin
+                rx_health_reg[r*`TRO_POSITIONS+:`TRO_POSITIONS] <= own_by_position[
+                    cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS];
+            end
+        end
+    end
+
+    assign rx_health_out = rx_health_reg;
 
 endmodule

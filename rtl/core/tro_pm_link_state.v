@@ -34,7 +34,8 @@ module tro_pm_link_state #(
     // Partner view per bundle position, from the newest applied word
     output wire [                  BUNDLES*`TRO_POSITIONS-1:0] partner_park,
     output wire [BUNDLES*`TRO_POSITIONS*`TRO_TX_STATE_W-1:0] partner_tx_state,
-    output wire [                  BUNDLES*`TRO_POSITIONS-1:0] partner_restart
+    output wire [                  BUNDLES*`TRO_POSITIONS-1:0] partner_restart,
+    output wire [               BUNDLES*`TRO_LS_COUNTER_W-1:0] newest
 );
 
     localparam FIELDS_W = `TRO_POSITIONS * `TRO_LS_PATH_W;
@@ -235,6 +236,7 @@ module tro_pm_link_state #(
     end
 
     assign credit_take = take_reg;
+    assign newest = newest_reg;
 
     // Partner view fields
     genvar gk;

@@ -351,10 +351,19 @@ module tro_top #(
                 end
             end
 
+            // Slice clock, stopped while the path is parked
+            wire slice_clk;
+            tro_clock_gate slice_gate (
+                .clk        (clk),
+                .enable     (slice_clock_enable[gp]),
+                .test_enable(1'b0),
+                .gclk       (slice_clk)
+            );
+
             tro_path #(
                 .REPLAY_ENTRIES(REPLAY_ENTRIES)
             ) path (
-                .clk               (clk),
+                .clk               (slice_clk),
                 .rst_n             (rst_n),
                 .path_id           (gp[`TRO_PATH_ID_W-1:0]),
                 .s_rx_valid        (s_rx_valid[gp] && phy_pwr_req[gp] && phy_pwr_ack[gp]),
@@ -517,8 +526,18 @@ module tro_top #(
 
     generate
         for (gd = 0; gd < SOFT_DECODERS; gd = gd + 1) begin : soft_decoding
+            // Decoder clock, running while a block is offered or held and
+            // through every reset
+            wire decoder_clk;
+            tro_clock_gate decoder_gate (
+                .clk        (clk),
+                .enable     (soft_busy[gd] || load_valid[gd] || !rst_n),
+                .test_enable(1'b0),
+                .gclk       (decoder_clk)
+            );
+
             tro_soft_decoder decoder (
-                .clk                  (clk),
+                .clk                  (decoder_clk),
                 .rst_n                (rst_n),
                 .s_load_valid         (load_valid[gd]),
                 .s_load_ready         (load_ready[gd]),
