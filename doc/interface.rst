@@ -1311,7 +1311,9 @@ A path goes DOWN at once from any other state when:
 * its enable bit is cleared,
 * it loses lock,
 * its power acknowledgment times out,
-* H exceeds ``HEALTH_DOWN``,
+* H exceeds ``HEALTH_DOWN`` while the path is ACTIVE, DEGRADED or
+  DRAINING (H only falls as blocks arrive, so a path that restarts with a
+  high figure is not sent back DOWN before it carries traffic),
 * ``DOWN_TIMEOUTS`` consecutive replay timer expiries happen on it with no
   ACK for the path in between,
 * the restart exchange finds a bundle or position mismatch,
@@ -1368,7 +1370,12 @@ and software must program it opposite at the two ends.
    * - Park
      - A drained path parks (STANDBY) when a word shows ``PARK`` and DRAINED
        for it and is applied with a counter newer than the newest counter at
-       the moment the path became drained.
+       the moment the path became drained. The end that drains second may
+       already have applied the partner's last such word, and the partner,
+       once parked, sends no newer one. So a drained path also parks when the
+       newest applied word still shows ``PARK`` and DRAINED for it after
+       this end has itself shown ``PARK`` and DRAINED for 256 cycles, more
+       than twice the age a word can reach.
    * - Cancel
      - A DRAINING path returns to ACTIVE or DEGRADED, clearing ``PARK``, when
        ``DRAIN_LIMIT`` cycles pass after it entered DRAINING without parking,
