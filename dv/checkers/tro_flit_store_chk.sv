@@ -113,8 +113,17 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: read grant without a request");
 
   for (genvar path = 0; path < PATHS; path++) begin : g_reader
+    // Words due from G + 2 to G + 7, bit 0 this cycle. A reset in the middle
+    // of a read ends it, so the words it owed are no longer due.
+    logic [7:0] rd_due;
+
+    always @(posedge clk) begin
+      if (!rst_n) rd_due <= '0;
+      else rd_due <= (rd_due >> 1) | (s_rd_grant[path] ? 8'b0111_1110 : 8'b0);
+    end
+
     a_rd_words :
-    assert property (@(posedge clk) rst_n && s_rd_grant[path] |=> ##1 s_rd_valid[path] [* 6])
+    assert property (@(posedge clk) rst_n && rd_due[0] |-> s_rd_valid[path])
     else $error("tro_flit_store: reader %0d did not get six words from G + 2", path);
 
     a_rd_gap :
