@@ -200,13 +200,13 @@ module tro_esc_queue_chk #(
   else $error("tro_esc_queue: grant and refuse together");
 
   a_grant_room :
-  assert property (@(posedge clk) rst_n |-> $countones(s_esc_grant) + occupancy <= ENTRIES)
+  assert property (@(posedge clk) rst_n |-> $countones(s_esc_grant) + int'(occupancy) <= ENTRIES)
   else $error("tro_esc_queue: more grants than free entries");
 
   a_refuse_full :
   assert property (@(posedge clk) rst_n && (|s_esc_refuse) |-> $countones(
       s_esc_grant
-  ) + occupancy == ENTRIES)
+  ) + int'(occupancy) == ENTRIES)
   else $error("tro_esc_queue: refused with an entry free");
 
   a_refuse_count :
@@ -245,7 +245,7 @@ module tro_esc_queue_chk #(
   else $error("tro_esc_queue: load beat withdrawn or changed before it was taken");
 
   a_occupancy_range :
-  assert property (@(posedge clk) rst_n |-> occupancy <= ENTRIES)
+  assert property (@(posedge clk) rst_n |-> int'(occupancy) <= ENTRIES)
   else $error("tro_esc_queue: occupancy %0d", occupancy);
 
 endmodule

@@ -58,7 +58,7 @@ module tro_link_tx_chk (
   wire take_replay = s_replay_valid && s_replay_ready;
   wire frame_take = m_frame_valid && m_frame_ready;
   wire frame_first = frame_take && (m_frame_beat == '0);
-  wire frame_last = frame_take && (m_frame_beat == LAST_BEAT);
+  wire frame_last = frame_take && (int'(m_frame_beat) == int'(LAST_BEAT));
 
   // CRC-32 over frame bytes 0 to count-1, as zlib computes it
   function automatic logic [31:0] crc32_bytes(input logic [`TRO_FRAME_BITS-1:0] frame,
@@ -74,7 +74,7 @@ module tro_link_tx_chk (
 
   // Store read tracking: bit i of the schedule is a word due i cycles on
   localparam int SCHED_W = READ_DELAY + WORDS;
-  localparam logic [SCHED_W-1:0] READ_WORDS = {WORDS{1'b1}} << (READ_DELAY - 1);
+  localparam logic [SCHED_W-1:0] READ_WORDS = SCHED_W'({WORDS{1'b1}}) << (READ_DELAY - 1);
   logic [SCHED_W-1:0] rd_sched;
   logic [`TRO_BEAT_IDX_W-1:0] rd_word;
   int rbus_owed;
@@ -86,7 +86,7 @@ module tro_link_tx_chk (
       rbus_owed <= 0;
     end else begin
       rd_sched <= (rd_sched >> 1) | (rd_grant_taken ? READ_WORDS : '0);
-      if (m_rd_valid) rd_word <= (rd_word == WORDS - 1) ? '0 : rd_word + 1'b1;
+      if (m_rd_valid) rd_word <= (int'(rd_word) == WORDS - 1) ? '0 : rd_word + 1'b1;
       if (m_rbus_req && m_rbus_grant) rbus_owed <= WORDS;
       else if (m_rbus_valid && rbus_owed > 0) rbus_owed <= rbus_owed - 1;
     end
@@ -132,7 +132,7 @@ module tro_link_tx_chk (
     end
 
     if (frame_take) begin
-      if (m_frame_beat == LAST_BEAT) begin
+      if (int'(m_frame_beat) == int'(LAST_BEAT)) begin
         whole = frame_bits;
         whole[BEAT_W*LAST_BEAT+:`TRO_FRAME_LAST_BEAT_W] = m_frame_data[`TRO_FRAME_LAST_BEAT_W-1:0];
         crc_bad <= sending && crc32_bytes(whole, `TRO_CRC_COVER_BYTES) != whole[`TRO_CRC_LSB+:32];
@@ -208,7 +208,7 @@ module tro_link_tx_chk (
 
   a_copy_entry_stable :
   assert property (@(posedge clk)
-      rst_n && m_copy_valid && m_copy_beat != WORDS - 1 ##1 rst_n && m_copy_valid |-> $stable(
+      rst_n && m_copy_valid && int'(m_copy_beat) != WORDS - 1 ##1 rst_n && m_copy_valid |-> $stable(
       m_copy_entry
   ));
 

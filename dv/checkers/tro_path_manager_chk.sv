@@ -221,8 +221,8 @@ module tro_path_manager_chk #(
           if (verdict_valid[gp]) begin
             int unsigned x;
             int unsigned h;
-            x = verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]
-                + (verdict_escalate[gp] ? cfg_escalate_weight : 0)
+            x = int'(verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W])
+                + (verdict_escalate[gp] ? int'(cfg_escalate_weight) : 0)
                 + cfg_nak_weight * (naks_since + nak_event[gp])
                 + cfg_timeout_weight * (timeouts_since + timeout_event[gp]);
             h = expected - (expected >> cfg_health_shift) + x;

@@ -78,7 +78,7 @@ module tro_switch_sched_chk #(
       for (int o = 0; o < BUNDLES; o++) model_run[o] = 0;
     end else begin
       if (fire) begin
-        if (model_queue[grant_queue].size() == 0 || model_queue[grant_queue][0] != grant_slot) begin
+        if (model_queue[grant_queue].size() == 0 || model_queue[grant_queue][0] != int'(grant_slot)) begin
           order_ok <= 1'b0;
         end else begin
           void'(model_queue[grant_queue].pop_front());
@@ -86,7 +86,7 @@ module tro_switch_sched_chk #(
         if (grant_bsn != model_bsn[grant_queue[4:2]][`TRO_BSN_W-1:0]) bsn_ok <= 1'b0;
         model_bsn[grant_queue[4:2]] = (model_bsn[grant_queue[4:2]] + 1) % 1024;
       end
-      if (enqueue) model_queue[rel_queue].push_back(rel_slot);
+      if (enqueue) model_queue[rel_queue].push_back(int'(rel_slot));
 
       // Output buffer: a grant leaves when taken or when its bundle is dropped
       if (m_grant_valid && m_grant_ready && model_out.size() > 0) void'(model_out.pop_front());
