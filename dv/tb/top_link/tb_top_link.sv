@@ -38,6 +38,13 @@ module tb_top_link;
   localparam int TEST_THROUGHPUT = 12;
   localparam int TEST_RANDOM = 13;
 
+  // Seeds of the test groups kept in their own files; seeds from
+  // SEED_GROUPS_END on are random again
+  localparam int SEED_SOFT = 20;
+  localparam int SEED_POWER = 40;
+  localparam int SEED_CONTROL = 60;
+  localparam int SEED_GROUPS_END = 80;
+
   // Time limits in cycles
   localparam int BRING_UP_LIMIT = 12000;
   localparam int DRAIN_LIMIT = 12000;
@@ -1374,11 +1381,27 @@ module tb_top_link;
     drain("random", drained);
   endtask
 
+  // Test groups: soft path, health and power, registers and control
+  `include "top_link_soft.svh"
+  `include "top_link_power.svh"
+  `include "top_link_control.svh"
+
+  function automatic int group_of(input int seed);
+    if (seed >= SEED_SOFT && seed < SEED_POWER) return SEED_SOFT;
+    if (seed >= SEED_POWER && seed < SEED_CONTROL) return SEED_POWER;
+    if (seed >= SEED_CONTROL && seed < SEED_GROUPS_END) return SEED_CONTROL;
+    return 0;
+  endfunction
+
   initial begin : main
     bit up;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     test = seed_value < TEST_RANDOM ? seed_value : TEST_RANDOM;
+    if (group_of(seed_value) != 0) test = group_of(seed_value);
     case (test)
+      SEED_SOFT: test_name = soft_test_name(seed_value - SEED_SOFT);
+      SEED_POWER: test_name = power_test_name(seed_value - SEED_POWER);
+      SEED_CONTROL: test_name = control_test_name(seed_value - SEED_CONTROL);
       TEST_SMOKE: test_name = "smoke";
       TEST_EIGHT_PATHS: test_name = "eight_paths";
       TEST_LATENCY: test_name = "latency";
@@ -1420,6 +1443,9 @@ module tb_top_link;
       TEST_RESET: test_reset();
       TEST_RESTART: test_restart();
       TEST_THROUGHPUT: test_throughput();
+      SEED_SOFT: soft_test(seed_value - SEED_SOFT);
+      SEED_POWER: power_test(seed_value - SEED_POWER);
+      SEED_CONTROL: control_test(seed_value - SEED_CONTROL);
       default: test_random();
     endcase
     final_checks();
