@@ -31,7 +31,7 @@ SYN_UNITS := \
   tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr \
   tro_link_rx tro_link_tx tro_replay_buffer \
   tro_esc_queue tro_soft_decoder tro_soft_rx tro_flit_store \
-  tro_switch_sched tro_multipath_sched tro_path_manager
+  tro_switch_sched tro_multipath_sched tro_path_manager tro_top
 
 syn_common := tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo \
   tro_rr_arbiter tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check
@@ -44,6 +44,11 @@ $(foreach unit,tro_link_rx tro_link_tx tro_replay_buffer,\
 $(foreach unit,tro_esc_queue tro_soft_decoder tro_soft_rx tro_flit_store tro_switch_sched \
   tro_multipath_sched tro_path_manager,\
   $(eval SYN_TOP_$(unit) := $(unit))$(eval SYN_LIST_$(unit) := rtl/common.f rtl/core.f))
+
+# The whole block at full size
+SYN_TOP_tro_top := tro_top
+SYN_LIST_tro_top := rtl/top.f
+SYN_LATCHES_tro_top := *enable_latch*
 
 SYN_TOP_tro_csr := tro_csr
 SYN_LIST_tro_csr := rtl/csr.f
