@@ -180,12 +180,12 @@ $(BUILD)/formal/%.result: FORCE
 coverage:
 	@scripts/coverage $(BUILD)/coverage
 
-# Murphi models, outside CI, with each model's rumur options. One thread
-# keeps the search breadth first, so a bound of N covers every trace of N rules.
+# Murphi models, outside CI, with each model's rumur options. Each runs to
+# exhaustion on one thread, with deadlock detection and its liveness property.
 MODELS := $(wildcard model/*.m)
-export MODEL_OPTIONS_link_messages := --bound 16 --threads 1
-export MODEL_OPTIONS_link_power := --bound 16 --threads 1 --deadlock-detection stuck
-export MODEL_OPTIONS_replay_pipeline := --bound 26 --threads 1
+export MODEL_OPTIONS_link_messages := --threads 1 --deadlock-detection stuttering
+export MODEL_OPTIONS_link_power := --threads 1 --deadlock-detection stuttering
+export MODEL_OPTIONS_replay_pipeline := --threads 1 --deadlock-detection stuttering
 
 model:
 	@scripts/run_models $(BUILD)/model $(MODELS)

@@ -3,13 +3,18 @@ Protocol models
 
 We model-checked the link protocol before writing its RTL, with three small
 Murphi models in ``model/``. They run in the explicit-state model checker
-rumur (Debian package ``rumur``). Two of them cover the messages between the
-two ends of one bundle: ``link_messages.m`` takes loss, replay, the wrap of
-both sequence spaces, late soft results and a reset of one end, and
-``link_power.m`` takes parking, draining, waking, path restart and moves
+rumur (Debian package ``rumur``), and each one is searched to exhaustion:
+every state the model can reach is visited. Two of them cover the messages
+between the two ends of one bundle: ``link_messages.m`` takes loss, replay,
+the wrap of both sequence spaces, late soft results and a reset of one end,
+and ``link_power.m`` takes parking, draining, waking, path restart and moves
 between bundles. "Protocol model (messages)" in the review tables means one
-of these two. ``replay_pipeline.m`` covers the replay buffer's ACK and replay
-pipeline cycle by cycle.
+of these two. ``replay_pipeline.m`` covers the replay buffer's ACK and
+replay pipeline cycle by cycle.
+
+To finish within five minutes on one core, the models are far smaller than
+the design. The sizes below are what a full search allows, and the last
+sections list what that leaves out.
 
 Message models
 --------------
@@ -35,31 +40,73 @@ Epoch, generation     1 bit each
 ===================== ==================================================
 
 Each run is limited by budgets, so that its sequence numbers stay in a
-small range.
+small range and the search ends.
 
 ===================== ====================== ======================
 Budget                ``link_messages.m``    ``link_power.m``
 ===================== ====================== ======================
-New data flits        4                      1
+New data flits        2                      1
 Lost flits and failed 2                      1
 soft decodes
 Path down             1                      1
 Reset of end A        1                      none
+Drain started by A    none                   1, path 1 only
 Path moves            none                   1, path 1 only
 ===================== ====================== ======================
 
 ``link_messages.m`` starts from a running, initialized bundle whose PSNs are
-6 and whose next flit has BSN 6 (serial 14), so two new flits reach the wrap
-of both spaces. A reset of end A takes it back through the restart and
-initialization exchanges from there. ``link_power.m`` starts from a running
-bundle at zero and keeps to one flit, which is enough for a drain that waits
-on a replay and for a replay that wakes a parked path.
+6 and whose next flit has BSN 6 (serial 14), so its two new flits reach the
+wrap of both spaces. A reset of end A takes it back through the restart and
+initialization exchanges from there. The two paths of ``link_messages.m``
+are a scalarset, so the checker folds states that differ only by swapping
+the paths. ``link_power.m`` starts from a running bundle at zero and keeps
+to one flit, which is enough for a drain that waits on a replay and for a
+replay that wakes a parked path. Its paths are not interchangeable, because
+only path 1 is drained or moved.
+
+Link-state words in the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The models have no time, so nothing stops an end from changing its word
+twice before the partner sees the first change. With a 2-bit counter the
+partner can then take every later word as stale, for good. The full design
+avoids this with the hold time and the flight limit of "Link-state word and
+change counter" in the interface specification, and the models stand in for
+those with three rules:
+
+* An end changes its word only after the partner has applied its current
+  counter value.
+* End A also waits while a data flit on a wire carries a word more than one
+  change old, because a word three changes old would read as newer.
+* All changes of one rule go out under one counter value, as changes in one
+  cycle do.
+
+In ``link_messages.m`` a flit whose word would change the receiving end's
+own word (in the initialization exchange) waits until those rules let the
+change happen. The deadlock check found the need for these rules (see the
+findings below).
+
+End of a run
+~~~~~~~~~~~~
+
+Once the budgets are spent, every flit is delivered and both ends have
+seen each other's words, a message model has nothing left to do, and every
+rule only repeats the state. Such a quiet state is the normal end of a run,
+so each message model has a rule that is enabled only there and flips a
+ghost bit. Any other state in which every rule only repeats the state is
+reported as a deadlock. In ``link_power.m`` a quiet state also needs both
+ends to agree on every path, and a path that was moved at one end only may
+stay down in it, as "Restart exchange" in the interface specification
+requires. The pipeline model has no end state and needs no such rule,
+because a free data entry can always take a new flit and a data entry in
+use can always move on.
 
 Pipeline model
 --------------
 
-The replay buffers of two paths, with data entries (generation, replay
-mark, current transmission) and PSN entries that point at data entries.
+The pipeline model holds the replay buffers of two paths, with data entries
+(generation, replay mark, current transmission) and PSN entries that point
+at data entries.
 Input rules latch what arrives in a cycle: ACK records, up to two NAK
 records, the timer, a path down, a new flit and a replay grant. The clock
 rule then makes one merged update per path (an ACK wins over NAK, timer
@@ -68,11 +115,39 @@ paths, issues the replay (which updates the current transmission), takes
 a new flit from the entries that were free before the edge, and moves the
 replay's data read along a two-cycle pipeline. A ghost fate per
 transmission (reading, in flight, received, lost) drives the records.
-The sizes are two paths, one data entry and a PSN window of two per path,
-a 2-bit PSN and a 1-bit generation.
+
+===================== ==================================================
+Size                  Value
+===================== ==================================================
+Paths                 2, a scalarset
+Data entries          1 per path
+PSN window            2 entries per path, PSN counted modulo 3
+Generation            1 bit
+Ghost serial          2 bits, held as an age (see below)
+Replay read           2 cycles
+NAK records           up to 2 in one cycle
+Path down             1 per run
+===================== ==================================================
+
+The pipeline only counts PSNs from ``PSN_LOW`` and compares them for
+equality, so a space of three is enough. A replay read lasts two cycles,
+in which its path opens at most one other replay, one or two PSNs later,
+so the read still finds its own PSN entry.
+
+Each reference to a data entry carries the number of new flits the entry
+has taken since the reference was made, instead of a serial, so a
+reference is current exactly when that age is zero. This checks the same
+thing as a serial and folds states that differ only in the serial.
 
 Checks
 ------
+
+Each model checks invariants and assertions in every state, rumur's
+deadlock check and one liveness property. The deadlock check runs in its
+default mode (``stuttering``), which reports a state where every enabled
+rule only repeats the state, as well as one where no rule is enabled. The
+liveness property asks that from every reachable state some sequence of
+rules leads to a given condition.
 
 =========================================== ===========================
 Check                                       Model
@@ -85,6 +160,7 @@ A data entry is freed only after B received messages, power, pipeline
 its flit
 An old duplicate was really delivered       messages, power
 A flit never lands beyond the credit        messages, power
+A newer word from B is never taken as stale messages, power
 A data entry in use is owned by exactly     pipeline
 its one open transmission or by its mark
 An open PSN entry of the current            all three
@@ -92,79 +168,85 @@ generation refers to its own flit
 A replay read finds the flit it started on  pipeline
 The last usable path is never parked        power
 A parked path holds no data entry in use    power
+No deadlock (the quiet end state of a       all three
+message model excepted)
+Every state can reach a quiet state         messages, power
+(liveness)
+Every state can reach one with every data   pipeline
+entry free (liveness)
 =========================================== ===========================
 
 Each review finding that the models reach has a cover, and every verifier
 reports each cover with its hit count. A verifier exits non-zero on a
 failed invariant or assertion, an unexpected message (a Murphi ``error``),
-a deadlock or a cover that was never hit.
+a deadlock, a liveness property that does not hold or a cover that was
+never hit.
 
 Running the models
 ------------------
 
 ``make model`` runs each model once from the repository root, with the
 options below. It is not part of CI. Every model must finish within five
-minutes. The build folder is any scratch folder outside the repository
-(here ``$BUILD``), and NAME stands for each model in turn.
+minutes, and a run that does not is a failure. The build folder is any
+scratch folder outside the repository (here ``$BUILD``), and NAME stands
+for each model in turn.
 
 .. code-block:: sh
 
-   rumur --bound 16 --threads 1 model/link_messages.m -o $BUILD/link_messages.c
-   rumur --bound 16 --threads 1 --deadlock-detection stuck model/link_power.m -o $BUILD/link_power.c
-   rumur --bound 26 --threads 1 model/replay_pipeline.m -o $BUILD/replay_pipeline.c
+   rumur --threads 1 --deadlock-detection stuttering model/NAME.m --output $BUILD/NAME.c
    cc -O2 -mcx16 -std=c11 -o $BUILD/NAME $BUILD/NAME.c -lpthread
    $BUILD/NAME
 
-The verifiers run on one thread. With several threads the search is not
-strictly breadth first, so a state first reached by a longer trace can be
-cut at the bound, and the run then covers fewer than all traces up to its
-bound. Runs on all cores reached bounds 18 and 20 for the message models in
-under 90 seconds, but the state count of one model at one bound changed by a
-quarter from run to run, so we do not count them.
-
-``link_power.m`` ends every trace in a quiet state once its one flit is
-delivered. A quiet state only repeats itself, which rumur's default check
-would call a deadlock, so this model checks only for states in which no rule
-is enabled at all.
+Symmetry reduction is rumur's default (``heuristic``), which can visit
+more states than an exact reduction would.
 
 Results
 -------
 
-Measured with the commands above while other jobs were loading the
-machine, so the times are only a guide.
+Measured with ``make model`` while other jobs loaded the machine (a load
+of 20 to 24 on eight cores), so the times are only a guide. Each time
+includes the liveness pass and excludes compiling.
 
-================== ====== ============ ======== ===========================
-Model              Bound  States       Time     Result
-================== ====== ============ ======== ===========================
-link_messages      16     2,008,415    111 s    No error, every cover hit
-link_power         16     1,358,847    83 s     No error, every cover hit
-replay_pipeline    26     1,148,725    64 s     No error, every cover hit
-================== ====== ============ ======== ===========================
+================== ============ ======== =====================================
+Model              States       Time     Result
+================== ============ ======== =====================================
+link_messages      676,895      73 s     No error, every cover hit
+link_power         291,380      27 s     No error, every cover hit
+replay_pipeline    748,812      71 s     No error, every cover hit
+================== ============ ======== =====================================
 
 What the models leave out
 -------------------------
 
-All three models run to a depth bound, so a fault that needs a longer
-trace than 16 rules (``link_messages.m`` and ``link_power.m``) or 26
-clock and input rules (``replay_pipeline.m``) is not found. Runs
-without a bound went past five minutes. ``link_messages.m`` without its
-budgets stopped at the limit after about 35 million states, and
-``link_power.m`` at its final sizes after about 10 million, both with a
-growing queue. A liveness property needs an unbounded run, so the models
-carry none. We tried rumur's liveness on ``link_power.m`` (every accepted
-flit delivered, no drain left hanging), and that run did not finish either.
-Progress is checked only by the deadlock check, and a control flit can
-always be sent on a path that is up, so that check only finds states where
-every path is stuck. Bounded progress is not checked by any model.
+The sizes above are the first limit. Anything that needs a third flit in
+flight, a second data entry on a path, a PSN window beyond two or more
+than the budgeted losses, downs, resets, drains and moves is not explored.
+``link_messages.m`` sends only two new flits, so it reaches the wrap of
+each space once, and its credit window is full only when both flits are
+out. With three new flits it did not finish within five minutes, and
+neither did the earlier four. ``link_power.m`` drains only once, so
+a second park after a wake is not explored. With two drains it took
+210 seconds, too close to the limit. ``replay_pipeline.m`` has one path
+down per run.
 
 Both message models leave out the second VC, the flit store's slot
 reservations, the multipath scheduler's weights, the keepalive and the
 bundle timeout, a reset of end B, and data flits from B to A. Control
 flits from B are neither lost nor delayed, so stale ACK records and credits
-at A are not explored. ``link_messages.m`` has no parking and no moves.
-``link_power.m`` has no reset, so no initialization exchange, and sends
-one flit, so it never reaches a wrap. Moves happen only while no path is
-draining or parked.
+at A are not explored, and no word from B is ever stale at A.
+``link_messages.m`` has no parking and no moves. ``link_power.m`` has no
+reset, so no initialization exchange, and sends one flit, so it never
+reaches a wrap. Moves happen only while no path is draining or parked.
+
+In ``link_messages.m`` a word from A is never stale at B either. A's word
+changes only when a path goes down or restarts or when its initialization
+ends, and in each case a data flit on a wire holds back every later word
+on its path. The cover for a stale word from A is therefore in
+``link_power.m`` only, where a park change meets a data flit on the wire.
+
+The word rules above keep each end at most one change behind the other.
+The models therefore never see a word that is several changes behind, nor
+two changes merged under one counter value by the hold time.
 
 The models do not exempt a word with ``INIT`` set from the counter
 comparison and have no 1,024-cycle guard after answering. They rely on the
@@ -183,6 +265,13 @@ time. The specification states each as a timing rule.
 
 The pipeline model leaves out the data RAM's write by link transmit,
 restart of the PSN numbering and the epoch.
+
+Progress is checked only without a bound. The liveness properties show
+that no run can get stuck for good with work left, but not how soon the
+work finishes. No model checks bounded progress. A bound on the rules
+between deliveries cannot hold in these models, because they let control
+flits repeat without end and let the pipeline's timer and grants wait for
+ever, and they have no fairness to rule that out.
 
 Findings and decisions
 ----------------------
@@ -216,6 +305,18 @@ version of the message model, and each is a planned test in the test plan.
    result that outlives two restarts or half the sequence space is read as
    new. At full size this is ruled out by the timing rules of the
    specification, and the models state them as guards.
+#. Words changed faster than the partner could see them. The first full
+   search of ``link_power.m`` stopped in a state where only control flits
+   could move. A started a drain, and a path went down before B saw the
+   drain, so A's counter was two ahead of B's and every later word from A
+   was dropped as stale. In a second trace a data flit carried a word three
+   changes old, which the 2-bit counter read as newer. At full size each
+   counter value is held for 16 cycles, a word is at most 112 cycles old
+   and a word up to seven changes ahead is taken as newer, so neither
+   trace carries over. Both were faults of the model, which now follows
+   the word rules above. The same fault had let the earlier bounded
+   runs hit the covers for a stale word from B, although B's words reach A
+   in order. That cover is now an error check.
 
 We also tried an assertion that a link-state word with the same counter as
 the last applied one has the same content. ``link_power.m`` broke it at once:

@@ -3,8 +3,9 @@
 -- End A sends data flits and B answers with control flits that carry its ACK
 -- records, credits and link-state word. Every wire holds one flit, so flits
 -- on the two paths overtake each other, and B's soft decoder holds one block.
--- The run starts from a running bundle a few flits before both sequence
--- spaces wrap. Parking is left to link_power.m.
+-- The run starts from a running bundle two flits before both sequence spaces
+-- wrap. Parking is left to link_power.m. The paths are a scalarset, so the
+-- checker folds states that differ only by swapping the two paths.
 
 const
   PATH_COUNT: 2;
@@ -21,13 +22,13 @@ const
   GEN_SPACE: 2;
   DOWN_BUDGET: 1;
   RESET_BUDGET: 1;
-  FLIT_BUDGET: 4;
+  FLIT_BUDGET: 2;
   LOSS_BUDGET: 2;
   START_PSN: 6;
   START_SERIAL: 14;
 
 type
-  path_t: 0..PATH_COUNT-1;
+  path_t: scalarset(PATH_COUNT);
   data_idx_t: 0..DATA_ENTRIES-1;
   psn_t: 0..PSN_SPACE-1;
   psn_off_t: 0..PSN_WINDOW-1;
@@ -156,6 +157,7 @@ var
   loss_budget: loss_budget_t;
 
   -- Ghost state for the checks
+  rested: boolean;
   a_incarnation: incarnation_t;
   b_incarnation: incarnation_t;
   b_expected: serial_t;
@@ -189,8 +191,12 @@ begin
 end;
 
 function other(p: path_t): path_t;
+var r: path_t;
 begin
-  return PATH_COUNT - 1 - p;
+  for q: path_t do
+    if q != p then r := q; endif;
+  end;
+  return r;
 end;
 
 function outstanding(p: path_t): psn_count_t;
@@ -354,9 +360,9 @@ end;
 
 procedure a_apply_word(word: link_state_t; exempt: boolean);
 begin
+  -- B's words reach A as they are sent, so none of them is stale at A
   if !exempt & !counter_current(word.counter, a_partner.counter) then
-    cover "DR-4 stale link-state word from B ignored" true;
-    return;
+    error "newer link-state word from B taken as stale";
   endif;
   if exempt & !counter_current(word.counter, a_partner.counter) then
     cover "SR-3 restart word loads an older change counter at A" true;
@@ -373,8 +379,12 @@ end;
 procedure b_apply_word(word: link_state_t; exempt: boolean);
 var held: boolean;
 begin
+  -- A's word changes only when a path goes down or restarts, or when its
+  -- initialization ends. A data flit that waits on a wire holds back the
+  -- other path's restart and every control flit of its own path, and none is
+  -- sent while A is requesting, so no stale word from A arrives in this
+  -- model. link_power.m has one, from a park change.
   if !exempt & !counter_current(word.counter, b_partner.counter) then
-    cover "DR-4 stale link-state word from A ignored" true;
     return;
   endif;
   if exempt & !counter_current(word.counter, b_partner.counter) then
@@ -404,6 +414,34 @@ begin
     b_state.init := false;
     bump_counter(b_state);
   endif;
+end;
+
+-- Each end holds a counter value until the partner has applied it, and no
+-- flit on a wire is more than one change old, as the hold time and the
+-- longest flight give at full size. A flit that would change a word waits.
+function a_may_change(): boolean;
+begin
+  return b_partner.counter = a_state.counter &
+         forall p: path_t do
+           !fwd_wire[p].valid |
+           (a_state.counter + COUNTER_SPACE - fwd_wire[p].flit.state.counter) % COUNTER_SPACE <= COUNTER_NEWER
+         end;
+end;
+
+function b_may_change(): boolean;
+begin
+  return a_partner.counter = b_state.counter;
+end;
+
+function a_word_changes(word: link_state_t): boolean;
+begin
+  return counter_current(word.counter, a_partner.counter) & a_init_pending & word.init;
+end;
+
+function b_word_changes(word: link_state_t): boolean;
+begin
+  return counter_current(word.counter, b_partner.counter) &
+         ((word.init & !b_state.init & !b_soft.valid) | (!word.init & b_state.init));
 end;
 
 -- Receiver: path window and flit store
@@ -563,7 +601,10 @@ begin
 end;
 -- Path down at both ends: marks survive in the data entries
 procedure take_down(p: path_t);
+var a_counter: counter_t; b_counter: counter_t;
 begin
+  a_counter := a_state.counter;
+  b_counter := b_state.counter;
   fwd_wire[p].valid := false;
   undefine fwd_wire[p].flit;
 
@@ -585,8 +626,11 @@ begin
   -- earlier initialization must not survive that.
   if b_path[other(p)].state = PS_DOWN & b_state.init then
     b_state.init := false;
-    bump_counter(b_state);
   endif;
+
+  -- changes of one cycle go out under one counter value
+  a_state.counter := (a_counter + 1) % COUNTER_SPACE;
+  b_state.counter := (b_counter + 1) % COUNTER_SPACE;
 end;
 
 -- Both paths up, the bundle initialized, a few flits before the wrap
@@ -637,6 +681,7 @@ begin
   loss_budget := LOSS_BUDGET;
   a_incarnation := 0;
   b_incarnation := 0;
+  rested := false;
 end;
 
 -- End A: new flits, replays, control flits, timeout
@@ -707,7 +752,8 @@ ruleset p: path_t do
   -- A control flit from A is taken by B as it is sent. Its skew against
   -- data flits still arises from the data flit on the other wire.
   rule "A sends a control flit that B takes"
-    path_in_use(a_path[p].state) & path_in_use(b_path[p].state) & !fwd_wire[p].valid
+    path_in_use(a_path[p].state) & path_in_use(b_path[p].state) & !fwd_wire[p].valid &
+    (b_may_change() | !b_word_changes(a_state))
   ==>
   var f: fwd_flit_t;
   begin
@@ -803,7 +849,8 @@ ruleset p: path_t do
   end;
 
   rule "B takes a hard-decoded flit"
-    fwd_wire[p].valid & path_in_use(b_path[p].state)
+    fwd_wire[p].valid & path_in_use(b_path[p].state) &
+    (b_may_change() | !b_word_changes(fwd_wire[p].flit.state))
   ==>
   begin
     b_take_hard(p, fwd_wire[p].flit);
@@ -827,7 +874,8 @@ ruleset p: path_t do
   -- A control flit from B is taken by A as it is sent, so ACK records,
   -- credits and B's word reach A in order on either path.
   rule "B sends a control flit that A takes"
-    path_in_use(b_path[p].state) & path_in_use(a_path[p].state)
+    path_in_use(b_path[p].state) & path_in_use(a_path[p].state) &
+    (a_may_change() | !a_word_changes(b_state))
   ==>
   var f: rev_flit_t; current: boolean;
   begin
@@ -883,7 +931,8 @@ end;
 
 ruleset p: path_t do
   rule "path goes down"
-    down_budget > 0 & (a_path[p].state != PS_DOWN | b_path[p].state != PS_DOWN)
+    down_budget > 0 & (a_path[p].state != PS_DOWN | b_path[p].state != PS_DOWN) &
+    a_may_change() & b_may_change()
   ==>
   begin
     down_budget := down_budget - 1;
@@ -923,15 +972,22 @@ ruleset p: path_t do
 end;
 
 rule "end A is reset alone"
-  reset_budget > 0
+  reset_budget > 0 & b_may_change()
 ==>
+var b_counter: counter_t; changed: boolean;
 begin
   reset_budget := reset_budget - 1;
+  b_counter := b_state.counter;
+  changed := false;
   for p: path_t do
     if a_path[p].state != PS_DOWN | b_path[p].state != PS_DOWN then
       take_down(p);
+      changed := true;
     endif;
   end;
+  if changed then
+    b_state.counter := (b_counter + 1) % COUNTER_SPACE;
+  endif;
   for p: path_t do
     a_path[p].state := PS_DOWN;
     a_path[p].epoch := 0;
@@ -953,6 +1009,30 @@ begin
   a_init_pending := true;
   a_incarnation := 1 - a_incarnation;
 end;
+
+-- Once the budgets are spent and everything is delivered and seen, nothing
+-- is left to do. Every other rule would only repeat such a state, so the rest
+-- rule keeps it from counting as a deadlock, and the liveness property asks
+-- that every state can get back to one.
+function quiet(): boolean;
+begin
+  return flit_budget = 0 & down_budget = 0 & reset_budget = 0 &
+         !a_init_pending & !b_soft.valid & !b_state.init & !a_state.init &
+         a_partner = b_state & b_partner = a_state &
+         forall p: path_t do
+           !fwd_wire[p].valid & a_path[p].state = PS_ACTIVE & b_path[p].state = PS_ACTIVE &
+           forall i: data_idx_t do !a_path[p].data[i].valid end
+         end;
+end;
+
+rule "bundle rests with nothing left to do"
+  quiet()
+==>
+begin
+  rested := !rested;
+end;
+
+liveness "every flit delivered and every word seen" quiet();
 
 -- Checks
 

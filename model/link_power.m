@@ -24,6 +24,7 @@ const
   FLIT_BUDGET: 1;
   LOSS_BUDGET: 1;
   MOVE_BUDGET: 1;
+  DRAIN_BUDGET: 1;
   MOVABLE_PATH: 1;
   PARKABLE_PATH: 1;
 
@@ -44,6 +45,7 @@ type
   flit_budget_t: 0..FLIT_BUDGET;
   loss_budget_t: 0..LOSS_BUDGET;
   move_budget_t: 0..MOVE_BUDGET;
+  drain_budget_t: 0..DRAIN_BUDGET;
 
   path_state_t: enum {PS_DOWN, PS_ACTIVE, PS_DRAINING, PS_PARKED};
   intent_t: enum {INTENT_NONE, INTENT_PARK, INTENT_UP};
@@ -156,9 +158,11 @@ var
   flit_budget: flit_budget_t;
   loss_budget: loss_budget_t;
   move_budget: move_budget_t;
+  drain_budget: drain_budget_t;
 
   -- Ghost state for the checks
   b_expected: serial_t;
+  rested: boolean;
 
 -- Modular helpers
 
@@ -222,6 +226,23 @@ end;
 procedure bump_counter(var word: link_state_t);
 begin
   word.counter := (word.counter + 1) % COUNTER_SPACE;
+end;
+
+-- Each end holds a counter value until the partner has applied it, and no
+-- flit on a wire is more than one change old, as the hold time and the
+-- longest flight give at full size. A change waits until then.
+function a_may_change(): boolean;
+begin
+  return b_partner.counter = a_state.counter &
+         forall p: path_t do
+           !fwd_wire[p].valid |
+           (a_state.counter + COUNTER_SPACE - fwd_wire[p].flit.state.counter) % COUNTER_SPACE <= COUNTER_NEWER
+         end;
+end;
+
+function b_may_change(): boolean;
+begin
+  return a_partner.counter = b_state.counter;
 end;
 
 procedure fresh_word(var word: link_state_t);
@@ -353,9 +374,9 @@ end;
 
 procedure a_apply_word(word: link_state_t; exempt: boolean);
 begin
+  -- B's words reach A as they are sent, so none of them is stale at A
   if !exempt & !counter_current(word.counter, a_partner.counter) then
-    cover "DR-4 stale link-state word from B ignored" true;
-    return;
+    error "newer link-state word from B taken as stale";
   endif;
   if exempt & !counter_current(word.counter, a_partner.counter) then
     cover "SR-3 restart word loads an older change counter at A" true;
@@ -572,8 +593,10 @@ end;
 
 -- Path down at both ends: marks survive in the data entries
 procedure take_down(p: path_t);
-var q: path_t;
+var q: path_t; a_counter: counter_t; b_counter: counter_t;
 begin
+  a_counter := a_state.counter;
+  b_counter := b_state.counter;
   fwd_wire[p].valid := false;
   undefine fwd_wire[p].flit;
 
@@ -610,6 +633,10 @@ begin
   elsif b_path[q].state = PS_DRAINING then
     b_leave_drain(q);
   endif;
+
+  -- changes of one cycle go out under one counter value
+  a_state.counter := (a_counter + 1) % COUNTER_SPACE;
+  b_state.counter := (b_counter + 1) % COUNTER_SPACE;
 end;
 
 -- Both paths up and the bundle initialized
@@ -658,6 +685,8 @@ begin
 
   down_budget := DOWN_BUDGET;
   move_budget := MOVE_BUDGET;
+  drain_budget := DRAIN_BUDGET;
+  rested := false;
   flit_budget := FLIT_BUDGET;
   loss_budget := LOSS_BUDGET;
   b_expected := 0;
@@ -767,7 +796,8 @@ ruleset p: path_t; i: data_idx_t; q: path_t do
   rule "A replays a marked data entry"
     a_path[p].data[i].valid & a_path[p].data[i].mark &
     a_path[q].state = PS_ACTIVE & !fwd_wire[q].valid & outstanding(q) < PSN_WINDOW &
-    (q != p | a_path[other(p)].state != PS_ACTIVE)
+    (q != p | a_path[other(p)].state != PS_ACTIVE) &
+    (q != p | a_path[other(p)].state != PS_PARKED | a_state.intent[other(p)] = INTENT_UP | a_may_change())
   ==>
   var off: psn_off_t;
   begin
@@ -885,14 +915,21 @@ begin
   undefine b_soft.flit;
 end;
 
+-- A drains its worst path once per run
+function drain_allowed(): boolean;
+begin
+  return drain_budget > 0 & a_state.intent[PARKABLE_PATH] = INTENT_NONE &
+         forall p: path_t do a_path[p].state = PS_ACTIVE end;
+end;
+
 -- Park: leader A chooses, follower B adopts or answers up
 
 ruleset p: path_t do
   rule "A starts draining its worst path"
-    p = PARKABLE_PATH & a_path[p].state = PS_ACTIVE & a_path[other(p)].state = PS_ACTIVE &
-    a_state.intent[p] = INTENT_NONE
+    p = PARKABLE_PATH & drain_allowed() & a_may_change()
   ==>
   begin
+    drain_budget := drain_budget - 1;
     a_path[p].state := PS_DRAINING;
     a_state.intent[p] := INTENT_PARK;
     bump_counter(a_state);
@@ -900,7 +937,8 @@ ruleset p: path_t do
 
   rule "A path drained"
     a_path[p].state = PS_DRAINING & !a_state.drained[p] & outstanding(p) = 0 &
-    forall i: data_idx_t do !a_path[p].data[i].valid end
+    forall i: data_idx_t do !a_path[p].data[i].valid end &
+    a_may_change()
   ==>
   begin
     a_state.drained[p] := true;
@@ -911,7 +949,8 @@ ruleset p: path_t do
   rule "A parks"
     a_path[p].state = PS_DRAINING & a_state.drained[p] &
     a_partner.intent[p] = INTENT_PARK & a_partner.drained[p] &
-    a_partner.counter != a_path[p].drain_seen
+    a_partner.counter != a_path[p].drain_seen &
+    a_may_change()
   ==>
   begin
     assert forall i: data_idx_t do !a_path[p].data[i].valid end "path parked with data entries in use";
@@ -922,7 +961,8 @@ ruleset p: path_t do
   end;
 
   rule "A cancels the drain"
-    a_path[p].state = PS_DRAINING
+    a_path[p].state = PS_DRAINING &
+    a_may_change()
   ==>
   begin
     cover "DR-3 follower answered up and leader cancels" a_partner.intent[p] = INTENT_UP;
@@ -930,14 +970,16 @@ ruleset p: path_t do
   end;
 
   rule "A wakes a parked path"
-    a_path[p].state = PS_PARKED
+    a_path[p].state = PS_PARKED &
+    a_may_change()
   ==>
   begin
     a_power_up(p, a_partner.intent[p] != INTENT_UP);
   end;
 
   rule "A clears its up request"
-    a_state.intent[p] = INTENT_UP & a_partner.active[p] & a_path[p].state = PS_ACTIVE
+    a_state.intent[p] = INTENT_UP & a_partner.active[p] & a_path[p].state = PS_ACTIVE &
+    a_may_change()
   ==>
   begin
     a_state.intent[p] := INTENT_NONE;
@@ -948,7 +990,8 @@ end;
 ruleset p: path_t; own_choice: path_t do
   rule "B adopts the leader's park intent"
     b_path[p].state = PS_ACTIVE & b_path[other(p)].state = PS_ACTIVE &
-    b_partner.intent[p] = INTENT_PARK & b_state.intent[p] = INTENT_NONE
+    b_partner.intent[p] = INTENT_PARK & b_state.intent[p] = INTENT_NONE &
+    b_may_change()
   ==>
   begin
     cover "DR-3 follower adopts a path it would not have chosen" own_choice != p;
@@ -963,7 +1006,8 @@ end;
 ruleset p: path_t do
   rule "B answers up"
     b_path[p].state = PS_ACTIVE & b_partner.intent[p] = INTENT_PARK &
-    b_state.intent[p] = INTENT_NONE
+    b_state.intent[p] = INTENT_NONE &
+    b_may_change()
   ==>
   begin
     b_state.intent[p] := INTENT_UP;
@@ -973,7 +1017,8 @@ ruleset p: path_t do
   rule "B parks"
     b_path[p].state = PS_DRAINING &
     b_partner.intent[p] = INTENT_PARK & b_partner.drained[p] &
-    b_partner.counter != b_path[p].drain_seen
+    b_partner.counter != b_path[p].drain_seen &
+    b_may_change()
   ==>
   begin
     b_path[p].state := PS_PARKED;
@@ -983,14 +1028,16 @@ ruleset p: path_t do
   end;
 
   rule "B cancels the drain"
-    b_path[p].state = PS_DRAINING
+    b_path[p].state = PS_DRAINING &
+    b_may_change()
   ==>
   begin
     b_leave_drain(p);
   end;
 
   rule "B wakes a parked path"
-    b_path[p].state = PS_PARKED
+    b_path[p].state = PS_PARKED &
+    b_may_change()
   ==>
   begin
     b_power_up(p, b_partner.intent[p] != INTENT_UP);
@@ -998,7 +1045,8 @@ ruleset p: path_t do
 
   rule "B clears its up request"
     b_state.intent[p] = INTENT_UP & b_partner.active[p] & b_partner.intent[p] != INTENT_PARK &
-    b_path[p].state = PS_ACTIVE
+    b_path[p].state = PS_ACTIVE &
+    b_may_change()
   ==>
   begin
     b_state.intent[p] := INTENT_NONE;
@@ -1010,7 +1058,8 @@ end;
 
 ruleset p: path_t do
   rule "path goes down"
-    down_budget > 0 & (a_path[p].state != PS_DOWN | b_path[p].state != PS_DOWN)
+    down_budget > 0 & (a_path[p].state != PS_DOWN | b_path[p].state != PS_DOWN) &
+    a_may_change() & b_may_change()
   ==>
   begin
     down_budget := down_budget - 1;
@@ -1079,6 +1128,32 @@ begin
   b_path[MOVABLE_PATH].member := !b_path[MOVABLE_PATH].member;
 end;
 
+
+-- Once the budgets are spent, everything is delivered and seen, and both
+-- ends agree on every path, nothing is left to do. Every other rule would
+-- only repeat such a state, so the rest rule keeps it from counting as a
+-- deadlock, and the liveness property asks that every state can get back to
+-- one. A path moved at one end only stays down for good.
+function quiet(): boolean;
+begin
+  return flit_budget = 0 & down_budget = 0 & !drain_allowed() & !b_soft.valid &
+         a_partner = b_state & b_partner = a_state &
+         forall p: path_t do
+           !fwd_wire[p].valid & a_path[p].state = b_path[p].state &
+           a_path[p].state != PS_DRAINING &
+           (a_path[p].state != PS_DOWN | a_path[p].member != b_path[p].member) &
+           forall i: data_idx_t do !a_path[p].data[i].valid end
+         end;
+end;
+
+rule "bundle rests with nothing left to do"
+  quiet()
+==>
+begin
+  rested := !rested;
+end;
+
+liveness "every flit delivered and both ends settled" quiet();
 
 -- Checks
 

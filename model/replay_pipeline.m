@@ -6,12 +6,17 @@
 -- hardware does: one merged update per path, then the data entry events of
 -- both paths, then the replay and the new flit, all read from the state
 -- before the edge. A replay reads its data entry for READ_CYCLES cycles.
+-- PSNs are only counted from PSN_LOW and compared for equality here, so
+-- they run modulo 3. In the two cycles of a replay read its path opens at
+-- most one other replay, one or two PSNs later, so the read still finds
+-- its own PSN entry. The paths are a scalarset, so states that differ
+-- only by swapping the two paths are folded.
 
 const
   PATH_COUNT: 2;
   DATA_ENTRIES: 1;
   PSN_WINDOW: 2;
-  PSN_SPACE: 4;
+  PSN_SPACE: 3;
   GEN_SPACE: 2;
   SERIAL_SPACE: 4;
   READ_CYCLES: 2;
@@ -19,7 +24,7 @@ const
   DOWN_BUDGET: 1;
 
 type
-  path_t: 0..PATH_COUNT-1;
+  path_t: scalarset(PATH_COUNT);
   data_idx_t: 0..DATA_ENTRIES-1;
   psn_t: 0..PSN_SPACE-1;
   psn_off_t: 0..PSN_WINDOW-1;
@@ -39,7 +44,6 @@ type
     mark: boolean;
     cur_path: path_t;
     cur_psn: psn_t;
-    serial: serial_t;
     delivered: boolean;
   end;
 
@@ -48,7 +52,7 @@ type
     data_path: path_t;
     data_idx: data_idx_t;
     gen: gen_t;
-    serial: serial_t;
+    age: serial_t;
     fate: fate_t;
   end;
 
@@ -80,7 +84,7 @@ type
     valid: boolean;
     data_path: path_t;
     data_idx: data_idx_t;
-    serial: serial_t;
+    age: serial_t;
     target: path_t;
     psn: psn_t;
   end;
@@ -135,7 +139,7 @@ begin
   undefine buffer[p].entries[k].data_path;
   undefine buffer[p].entries[k].data_idx;
   undefine buffer[p].entries[k].gen;
-  undefine buffer[p].entries[k].serial;
+  undefine buffer[p].entries[k].age;
   undefine buffer[p].entries[k].fate;
 end;
 
@@ -161,11 +165,31 @@ begin
   buffer[q].entries[k].data_path := p;
   buffer[q].entries[k].data_idx := i;
   buffer[q].entries[k].gen := buffer[p].data[i].gen;
-  buffer[q].entries[k].serial := buffer[p].data[i].serial;
+  buffer[q].entries[k].age := 0;
   buffer[q].entries[k].fate := fate;
   buffer[p].data[i].cur_path := q;
   buffer[p].data[i].cur_psn := buffer[q].next_psn;
   buffer[q].next_psn := (buffer[q].next_psn + 1) % PSN_SPACE;
+end;
+
+-- The ghost serial is kept as an age, the number of new flits its data entry
+-- has taken since (modulo SERIAL_SPACE), so that a reference is current
+-- exactly when its age is zero. Only the references change when a new flit
+-- arrives, and states that differ by the absolute serial are folded.
+procedure age_references(p: path_t; i: data_idx_t);
+begin
+  for q: path_t do
+    for k: psn_off_t do
+      if is_open(q, k) & buffer[q].entries[k].data_path = p & buffer[q].entries[k].data_idx = i then
+        buffer[q].entries[k].age := (buffer[q].entries[k].age + 1) % SERIAL_SPACE;
+      endif;
+    end;
+  end;
+  for s: read_stage_t do
+    if read_pipe[s].valid & read_pipe[s].data_path = p & read_pipe[s].data_idx = i then
+      read_pipe[s].age := (read_pipe[s].age + 1) % SERIAL_SPACE;
+    endif;
+  end;
 end;
 
 function free_count(p: path_t): 0..DATA_ENTRIES;
@@ -188,7 +212,6 @@ begin
       undefine buffer[p].data[i];
       buffer[p].data[i].valid := false;
       buffer[p].data[i].gen := 0;
-      buffer[p].data[i].serial := 0;
     end;
     clear_input(p);
   end;
@@ -211,7 +234,7 @@ ruleset p: path_t; k: psn_off_t do
     alias e: buffer[p].entries[k] do
       e.fate := FATE_RECEIVED;
       if buffer[e.data_path].data[e.data_idx].valid &
-         buffer[e.data_path].data[e.data_idx].serial = e.serial then
+         e.age = 0 then
         buffer[e.data_path].data[e.data_idx].delivered := true;
       endif;
     end;
@@ -308,7 +331,7 @@ begin
   if read_pipe[0].valid then
     alias r: read_pipe[0] do
       assert buffer[r.data_path].data[r.data_idx].valid &
-             buffer[r.data_path].data[r.data_idx].serial = r.serial
+             r.age = 0
         "replay read a data entry that was freed or reused";
       for k: psn_off_t do
         if is_open(r.target, k) &
@@ -335,8 +358,9 @@ begin
     cover "ACK meets the timer in one cycle"
       input[p].timer & exists k: psn_off_t do input[p].ack[k] end;
     cover "two paths ACK in one cycle"
-      p = 0 & (exists k: psn_off_t do input[0].ack[k] end) &
-      (exists k: psn_off_t do input[1].ack[k] end);
+      exists q: path_t do q != p &
+        (exists k: psn_off_t do input[p].ack[k] end) &
+        (exists k: psn_off_t do input[q].ack[k] end) end;
   end;
 
   -- one merged update per path: ACK wins over NAK, timer and down
@@ -397,7 +421,7 @@ begin
       read_pipe[READ_CYCLES - 1].valid := true;
       read_pipe[READ_CYCLES - 1].data_path := grant.data_path;
       read_pipe[READ_CYCLES - 1].data_idx := grant.data_idx;
-      read_pipe[READ_CYCLES - 1].serial := d.serial;
+      read_pipe[READ_CYCLES - 1].age := 0;
       read_pipe[READ_CYCLES - 1].target := grant.target;
       read_pipe[READ_CYCLES - 1].psn := d.cur_psn;
     end;
@@ -414,10 +438,10 @@ begin
         endif;
       end;
       assert found "new flit without a free data entry";
+      age_references(p, new_idx);
       alias d: buffer[p].data[new_idx] do
         d.valid := true;
         d.mark := false;
-        d.serial := (d.serial + 1) % SERIAL_SPACE;
         d.delivered := false;
       end;
       open_entry(p, p, new_idx, FATE_FLIGHT);
@@ -446,7 +470,7 @@ invariant "an open PSN entry refers to its own flit"
     !is_open(p, k) |
     (buffer[buffer[p].entries[k].data_path].data[buffer[p].entries[k].data_idx].valid &
      buffer[buffer[p].entries[k].data_path].data[buffer[p].entries[k].data_idx].gen = buffer[p].entries[k].gen &
-     buffer[buffer[p].entries[k].data_path].data[buffer[p].entries[k].data_idx].serial = buffer[p].entries[k].serial)
+     buffer[p].entries[k].age = 0)
   end end;
 
 -- a data entry is owned either by its one open transmission or by its mark
@@ -469,6 +493,10 @@ invariant "every data entry in use has exactly one owner"
        (q = buffer[p].data[i].cur_path & (buffer[q].psn_low + k) % PSN_SPACE = buffer[p].data[i].cur_psn)
      end end)
   end end;
+
+-- no data entry can be stuck for good
+liveness "every data entry can be freed again"
+  forall p: path_t do forall i: data_idx_t do !buffer[p].data[i].valid end end;
 
 cover "PSN wrap reached"
   exists p: path_t do buffer[p].next_psn = PSN_SPACE - 1 & buffer[p].psn_low = PSN_SPACE - 1 end;
