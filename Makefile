@@ -190,10 +190,11 @@ export MODEL_OPTIONS_replay_pipeline := --threads 1 --deadlock-detection stutter
 model:
 	@scripts/run_models $(BUILD)/model $(MODELS)
 
-# Soft decoding accuracy of the fixed-point model against the float model,
-# outside CI because it takes several minutes on every core
+# Soft decoding accuracy of the fixed-point model against the float model on
+# unquantised line values, outside CI because it takes several minutes on
+# every core
 accuracy:
-	@cd dv/model && $(PYTHON) -m tromodel.accuracy --blocks 10000 --seed 1
+	@cd dv/model && $(PYTHON) -m tromodel.accuracy --blocks 10000 --seed 3
 
 # Table of the units' summary rows under a header, for synth and eq:
 # $(call unit_table,STEP,HEADER,TABLE)

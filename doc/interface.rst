@@ -248,11 +248,15 @@ PHY lanes
 
 A path beat is 512 bits on four lanes. Lane l (0 to 3) is beat bits 128l to
 128l+127, and ``s_rx_rel`` bits 3i to 3i+2 are the reliability of beat bit i.
-Reliability 0 is the least reliable and 7 the most. The PHY model makes it
-from the received amplitude y of a bit sent as +1 or -1 as
-r = min(7, floor(4·abs(y))), and the hard bit is 1 when y is below zero. The
-decoders use only r and the hard bit, so any PHY that keeps this order of
-reliabilities works, but the soft decoding accuracy figures assume this map.
+Reliability 0 is the least reliable and 7 the most. The block expects the
+PHY to make it from the received amplitude y of a bit sent as +1 or -1 as
+r = min(7, floor(6·abs(y))), so a noiseless bit reads 6, and the hard bit is
+1 when y is below zero. The decoders use only r and the hard bit, so any PHY
+that keeps this order of reliabilities works, but the soft decoding accuracy
+figures assume this map. It was chosen by a sweep of the quantiser step and
+of the decoder's channel-value map on the reference model: steps from a
+sixth to a fifth of the amplitude with the map 2r+1 gave the lowest frame
+error rates, and the coarser quarter step lost about a factor of two.
 
 Alignment markers
 ~~~~~~~~~~~~~~~~~

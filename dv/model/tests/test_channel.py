@@ -20,9 +20,11 @@ def test_measured_ber_matches(raw_ber):
 
 
 def test_quantiser():
-    hard, rel = channel.quantise([1.0, -1.0, 0.1, -0.2, 0.26, 1.74, 1.76, -3.0, 0.0])
+    hard, rel = channel.quantise([1.0, -1.0, 0.1, -0.2, 0.34, 1.16, 1.17, -3.0, 0.0])
     assert hard.tolist() == [0, 1, 0, 1, 0, 0, 0, 1, 0]
-    assert rel.tolist() == [4, 4, 0, 0, 1, 6, 7, 7, 0]
+    assert rel.tolist() == [6, 6, 0, 1, 2, 6, 7, 7, 0]
+    _, rel = channel.quantise([0.26, 1.74, 1.76], step=0.25)
+    assert rel.tolist() == [1, 6, 7]
 
 
 def test_wrong_bits_are_less_reliable():

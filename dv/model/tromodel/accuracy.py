@@ -1,11 +1,11 @@
 """Soft decoding accuracy: fixed-point against float frame error rate near 1e-2.
 
-The block receives each bit as a hard decision and a 3-bit reliability, so the
-float reference decodes those same inputs (each reliability at the middle of
-its interval) in floating point, and the ratio measures what the decoder's own
-fixed-point arithmetic loses. A float decoder on the unquantised line values
-is run beside it for information: the gap between the two is the cost of the
-3-bit reliability of the PHY interface.
+The target compares the fixed-point decoder, which sees each line bit as a
+hard decision and a 3-bit reliability, with a float decoder given the
+unquantised line values, at the noise point where the float decoder's frame
+error rate is near 1e-2. A float decoder on the same quantised inputs (each
+reliability at the middle of its interval) runs beside them, and its ratio is
+the loss of the fixed-point arithmetic alone.
 """
 
 import argparse
@@ -65,6 +65,8 @@ def run_chunk(job):
     decoded, outcome, used, _ = soft_float.decode(soft)
     result["unquantised_error"] = frame_errors(sent, decoded, outcome)
     result["unquantised_halves"] = used
+    if not with_fixed:
+        return result
 
     # Float reference on the 3-bit reliabilities, each at the middle of its interval
     midpoint = (1.0 - 2.0 * hard) * (2.0 * rel + 1.0) * channel.REL_STEP / 2.0
@@ -72,12 +74,11 @@ def run_chunk(job):
     result["float_error"] = frame_errors(sent, reference_decoded, reference_outcome)
     result["float_halves"] = reference_used
 
-    if with_fixed:
-        fixed_decoded, fixed_outcome, fixed_used, _ = soft_fixed.decode(hard, rel)
-        result["fixed_error"] = frame_errors(sent, fixed_decoded, fixed_outcome)
-        result["fixed_halves"] = fixed_used
-        result["agree"] = ((fixed_decoded == reference_decoded).all(axis=-1)
-                           & (fixed_outcome == reference_outcome))
+    fixed_decoded, fixed_outcome, fixed_used, _ = soft_fixed.decode(hard, rel)
+    result["fixed_error"] = frame_errors(sent, fixed_decoded, fixed_outcome)
+    result["fixed_halves"] = fixed_used
+    result["agree"] = ((fixed_decoded == reference_decoded).all(axis=-1)
+                       & (fixed_outcome == reference_outcome))
     return result
 
 
@@ -91,12 +92,12 @@ def measure(pool, seed, blocks, raw_ber, with_fixed):
 
 
 def find_noise_point(pool, seed, blocks, log):
-    """Bisect the raw BER, on a log scale, for a float frame error rate of TARGET_FER."""
+    """Bisect the raw BER, on a log scale, for an unquantised float frame error rate of TARGET_FER."""
     low, high = math.log(SEARCH_LOW_BER), math.log(SEARCH_HIGH_BER)
     for step in range(SEARCH_STEPS):
         middle = 0.5 * (low + high)
-        fer = measure(pool, seed, blocks, math.exp(middle), False)["float_error"].mean()
-        log(f"search {step + 1}/{SEARCH_STEPS}: raw BER {math.exp(middle):.5f}, float FER {fer:.4f}")
+        fer = measure(pool, seed, blocks, math.exp(middle), False)["unquantised_error"].mean()
+        log(f"search {step + 1}/{SEARCH_STEPS}: raw BER {math.exp(middle):.5f}, unquantised float FER {fer:.4f}")
         if fer > TARGET_FER:
             high = middle
         else:
@@ -139,8 +140,9 @@ def main(argv=None):
                ("unquantised", "unquantised_error", "unquantised_halves"))
     errors = {name: int(result[key].sum()) for name, key, _ in columns}
     fer = {name: rate(errors[name], args.blocks) for name in errors}
-    ratio = fer["fixed"] / fer["float"] if errors["float"] else float("inf")
-    near = TARGET_FER / NEAR_FACTOR <= fer["float"] <= TARGET_FER * NEAR_FACTOR
+    ratio = fer["fixed"] / fer["unquantised"] if errors["unquantised"] else float("inf")
+    same_input_ratio = fer["fixed"] / fer["float"] if errors["float"] else float("inf")
+    near = TARGET_FER / NEAR_FACTOR <= fer["unquantised"] <= TARGET_FER * NEAR_FACTOR
     passed = near and ratio <= RATIO_LIMIT
 
     # Unit amplitude, 3,200 frame bits carried by 4,096 line bits
@@ -156,11 +158,10 @@ def main(argv=None):
           + "".join(f"{rate(int(result[key][escalated].sum()), escalated_count):>13.5f}" for _, key, _ in columns))
     print(f"escalated by the hard decoder: {escalated_count} of {args.blocks} blocks")
     print(f"fixed and float outputs equal on {int(result['agree'].sum())} of {args.blocks} blocks")
-    if errors["unquantised"]:
-        print(f"for information, fixed/unquantised float {fer['fixed'] / fer['unquantised']:.3f}")
-    print(f"ratio fixed/float {ratio:.3f}, limit {RATIO_LIMIT}")
+    print(f"same inputs, fixed/float {same_input_ratio:.3f} (the fixed-point arithmetic alone)")
+    print(f"ratio fixed/unquantised float {ratio:.3f}, limit {RATIO_LIMIT}")
     if not near:
-        print(f"float FER {fer['float']:.5f} is not within a factor {NEAR_FACTOR} of {TARGET_FER}")
+        print(f"unquantised float FER {fer['unquantised']:.5f} is not within a factor {NEAR_FACTOR} of {TARGET_FER}")
     print(f"elapsed {time.monotonic() - start:.1f} s on {args.workers} workers")
     print(f"verdict: {'PASS' if passed else 'FAIL'}")
     return 0 if passed else 1

@@ -12,8 +12,9 @@ STREAM_PAYLOAD = 1
 STREAM_NOISE = 2
 STREAM_PATTERN = 3
 
-# Quantiser step as a fraction of the noiseless amplitude
-REL_STEP = 0.25
+# Quantiser step as a fraction of the noiseless amplitude, chosen by the sweep
+# of tromodel.sweep_maps (see the README)
+REL_STEP = 1.0 / 6.0
 
 
 def generator(seed, stream):
@@ -38,17 +39,19 @@ def sigma_for_ber(raw_ber):
     return math.sqrt(low * high)
 
 
-def quantise(soft):
+def quantise(soft, step=None):
     """Hard bit and 3-bit reliability of soft values.
 
     Bit 0 is sent as +1 and bit 1 as -1. The hard bit is 1 where the soft
-    value is negative. The reliability is |y| divided by REL_STEP, rounded
-    down and saturated at 7, so a noiseless bit reads 4 and 0 means |y| is
-    below a quarter of the amplitude.
+    value is negative. The reliability is |y| divided by the step (REL_STEP
+    unless given), rounded down and saturated at 7, so with the step of a
+    sixth a noiseless bit reads 6 and 0 means |y| is below a sixth of the
+    amplitude.
     """
+    step = REL_STEP if step is None else step
     soft = np.asarray(soft, dtype=np.float64)
     hard = (soft < 0).astype(np.uint8)
-    rel = np.minimum(np.floor(np.abs(soft) / REL_STEP), REL_MAX).astype(np.uint8)
+    rel = np.minimum(np.floor(np.abs(soft) / step), REL_MAX).astype(np.uint8)
     return hard, rel
 
 

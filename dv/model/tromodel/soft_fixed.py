@@ -18,8 +18,11 @@ BETA_EIGHTHS = tuple((defs.value("TRO_SOFT_BETA_EIGHTHS") >> (4 * h)) & 0xF for 
 # Above the largest metric, 64 positions of LLR_MAX
 NO_METRIC = SIDE * LLR_MAX + 1
 
-if 2 * product.REL_MAX + 1 != CHANNEL_MAX:
-    raise ValueError("reliability map does not fill the channel value range")
+# Channel value magnitude for each reliability
+CHANNEL_MAP = tuple(2 * r + 1 for r in range(product.REL_MAX + 1))
+
+if max(CHANNEL_MAP) > CHANNEL_MAX or min(CHANNEL_MAP) < 1:
+    raise ValueError("reliability map leaves the channel value range")
 
 
 def saturate(values):
@@ -32,11 +35,11 @@ def scale(eighths, values):
     return np.sign(values) * ((eighths * np.abs(values) + EIGHTHS // 2) // EIGHTHS)
 
 
-def channel_values(hard, rel):
-    """R = d * (2r + 1), with the shortened positions at +15."""
+def channel_values(hard, rel, channel_map=CHANNEL_MAP):
+    """R = d * map(r), with the shortened positions at +15."""
     hard = np.asarray(hard, dtype=np.int32)
     rel = np.asarray(rel, dtype=np.int32)
-    values = (1 - 2 * hard) * (2 * rel + 1)
+    values = (1 - 2 * hard) * np.asarray(channel_map, dtype=np.int32)[rel]
     values[..., product.SHORTENED] = CHANNEL_MAX
     return values
 
@@ -71,14 +74,14 @@ def siso(soft_in, shortened, beta_eighths):
     return decided, extrinsic.astype(np.int32)
 
 
-def decode(hard, rel, half_iterations=HALF_ITERATIONS, trace=None):
+def decode(hard, rel, half_iterations=HALF_ITERATIONS, trace=None, channel_map=CHANNEL_MAP):
     """Decode (B, 64, 64) or (64, 64) line hard bits and reliabilities.
 
     Returns (frames, outcome, half-iterations run, hard decision matrices).
     A list given as trace receives (half, block index, R', W, decisions)
     for every half-iteration, in block orientation.
     """
-    channel = channel_values(hard, rel)
+    channel = channel_values(hard, rel, channel_map)
     single = channel.ndim == 2
     if single:
         channel = channel[None]
