@@ -15,6 +15,7 @@ module tro_link_rx_chk (
     input logic                                   s_verdict_escalate,
     input logic                                   esc_drop_valid,
     input logic                                   soft_event_valid,
+    input logic [          `TRO_SOFT_EVENT_W-1:0] soft_event,
     input logic                                   m_wr_req,
     input logic                                   m_wr_grant,
     input logic                                   m_wr_valid,
@@ -36,7 +37,8 @@ module tro_link_rx_chk (
     input logic                                   stat_duplicate,
     input logic                                   stat_beyond,
     input logic [                            2:0] pending_count,
-    input logic                                   alloc_free
+    input logic                                   alloc_free,
+    input logic                                   soft_mark
 );
 
   localparam int Words = `TRO_STORE_BEATS;
@@ -196,6 +198,27 @@ module tro_link_rx_chk (
       $past(pending_count) == 0 && window[`TRO_WIN_VALID])
   else $error("tro_link_rx: NAK while a block is pending or receive is off");
 
+  // The mark of a soft result takes four cycles to reach the map, and the
+  // block stopped pending when it came
+  logic [`TRO_PSN_W-1:0] soft_psn;
+  int soft_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      soft_hold <= 0;
+    end else if (soft_mark) begin
+      soft_psn  <= soft_event[`TRO_SOFT_PSN];
+      soft_hold <= 4;
+    end else if (soft_hold > 0) begin
+      soft_hold <= soft_hold - 1;
+    end
+  end
+
+  a_soft_mark_not_naked :
+  assert property (@(posedge clk) rst_n && !restart && soft_hold > 0 |->
+      !window[`TRO_WIN_NAK] || win_base != soft_psn)
+  else $error("tro_link_rx: NAK raised for the PSN that a soft result was marking");
+
   a_nak_sent :
   assert property (@(posedge clk) rst_n && $past(rst_n) |->
       stat_nak_sent == (window[`TRO_WIN_NAK] && !$past(window[`TRO_WIN_NAK])))
@@ -239,6 +262,7 @@ bind tro_link_rx tro_link_rx_chk u_tro_link_rx_chk (
     .s_verdict_escalate(s_verdict_escalate),
     .esc_drop_valid    (esc_drop_valid),
     .soft_event_valid  (soft_event_valid),
+    .soft_event        (soft_event),
     .m_wr_req          (m_wr_req),
     .m_wr_grant        (m_wr_grant),
     .m_wr_valid        (m_wr_valid),
@@ -260,5 +284,6 @@ bind tro_link_rx tro_link_rx_chk u_tro_link_rx_chk (
     .stat_duplicate    (stat_duplicate),
     .stat_beyond       (stat_beyond),
     .pending_count     (pending_count),
-    .alloc_free        (alloc_free)
+    .alloc_free        (alloc_free),
+    .soft_mark         (soft_mark)
 );

@@ -650,6 +650,21 @@ module tro_link_rx (
 
   assign pending_count = pending_count_reg;
 
+  // PSNs of taken data flits whose mark waits for the store outcome
+  localparam PSN_SPACE = 1 << `TRO_PSN_W;
+  reg [PSN_SPACE-1:0] held_marks;
+  integer h;
+
+  always @* begin
+    held_marks = {PSN_SPACE{1'b0}};
+    for (h = 0; h < ENTRIES; h = h + 1) begin
+      if (busy_reg[h] && store_reg[h] && taken_reg[h] && !committed_reg[h] &&
+          (header_reg[h][`TRO_HDR_EPOCH] == rx_epoch)) begin
+        held_marks[header_reg[h][`TRO_HDR_PSN]] = 1'b1;
+      end
+    end
+  end
+
   // Receive window
   wire soft_mark = soft_event_valid && soft_event[`TRO_SOFT_DATA] && soft_event[`TRO_SOFT_OK] &&
       (soft_event[`TRO_SOFT_EPOCH] == rx_epoch) && rx_enable && !restart;
@@ -670,6 +685,7 @@ module tro_link_rx (
       .mark_hard_psn  (cp_psn),
       .mark_soft_valid(soft_mark),
       .mark_soft_psn  (soft_event[`TRO_SOFT_PSN]),
+      .held_marks     (held_marks),
       .window         (window),
       .nak_rise       (nak_rise)
   );

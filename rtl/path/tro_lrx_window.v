@@ -23,6 +23,9 @@ module tro_lrx_window (
     input wire                  mark_soft_valid,
     input wire [`TRO_PSN_W-1:0] mark_soft_psn,
 
+    // PSNs of taken data flits still waiting for their store outcome
+    input wire [(1<<`TRO_PSN_W)-1:0] held_marks,
+
     // Window to the transmitters
     output wire [`TRO_WIN_W-1:0] window,
     output wire                  nak_rise
@@ -202,6 +205,17 @@ module tro_lrx_window (
     end
   end
 
+  // A received PSN takes several cycles to reach the map: the store outcome,
+  // the accumulator and a fold round. The NAK is held while the base's own
+  // mark is on that way, or a control flit's next PSN, or the end of a soft
+  // block's pending state, would have the PSN NAKed just before it lands.
+  // A mark in its own cycle is covered by held_marks for a hard flit and by
+  // pending for a soft one, which keeps the store outcome off this path.
+  wire round_busy = (round_reg != ROUND_IDLE);
+  wire [PSN_SPACE-1:0] marks_on_way = held_marks | acc_marks_reg |
+      (marks_reg & {PSN_SPACE{round_busy}});
+  wire base_on_way = marks_on_way[base_reg];
+
   // Window output
   reg [`TRO_PSN_W-1:0] win_base_reg;
   reg [WINDOW-1:0] win_map_reg;
@@ -212,7 +226,8 @@ module tro_lrx_window (
   reg nak_rise_reg;
   reg [CHANGED_W-1:0] changed_count_reg;
 
-  wire nak_next = !hold_empty && !pending && ((|map_reg[WINDOW-1:1]) || next_ahead);
+  wire nak_next = !hold_empty && !pending && !base_on_way &&
+      ((|map_reg[WINDOW-1:1]) || next_ahead);
   wire window_moved = (base_reg != win_base_reg) || (map_reg != win_map_reg) ||
       (nak_next != win_nak_reg);
 
