@@ -4,10 +4,12 @@
 // port, and exactly one event per result in order
 module tro_soft_rx_chk #(
     parameter int PATHS    = 8,
+    parameter int BUNDLES  = 4,
     parameter int DECODERS = 2
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic [                   BUNDLES-1:0] bundle_running,
     input logic [                  DECODERS-1:0] s_out_valid,
     input logic [                  DECODERS-1:0] s_out_ready,
     input logic [  DECODERS*`TRO_BEAT_IDX_W-1:0] s_out_beat,
@@ -22,6 +24,7 @@ module tro_soft_rx_chk #(
     input logic                                  m_commit_valid,
     input logic                                  m_commit_keep,
     input logic [            `TRO_SLOT_ID_W-1:0] m_commit_slot,
+    input logic [             `TRO_COMMIT_W-1:0] m_commit_desc,
     input logic                                  m_commit_done,
     input logic [            `TRO_OUTCOME_W-1:0] m_commit_outcome,
     input logic [                     PATHS-1:0] event_valid,
@@ -55,6 +58,8 @@ module tro_soft_rx_chk #(
   bit outcome_seen;
   logic [`TRO_OUTCOME_W-1:0] outcome;
   logic [`TRO_SLOT_ID_W-1:0] grant_slot;
+  logic [BUNDLES-1:0] running_before;
+  bit expect_keep;
   logic [DECODERS-1:0] take;
 
   assign take = s_out_valid & s_out_ready;
@@ -68,6 +73,7 @@ module tro_soft_rx_chk #(
       words_left = 0;
       granted = 0;
       outcome_seen = 0;
+      expect_keep = 0;
     end else begin
       // Frame beats, one decoder at a time and in order
       for (int d = 0; d < DECODERS; d++) begin
@@ -123,6 +129,8 @@ module tro_soft_rx_chk #(
         else $error("tro_soft_rx: gap in the store words");
       end
       if (m_wr_grant && m_wr_req) begin
+        // The bundle state is taken one cycle late, at the grant
+        expect_keep = running_before[m_commit_desc[`TRO_COMMIT_BUNDLE]];
         granted = 1;
         grant_slot = m_wr_slot;
         write_words = 0;
@@ -130,8 +138,17 @@ module tro_soft_rx_chk #(
       end
       if (m_commit_valid) begin
         a_commit_granted :
-        assert (granted && m_commit_slot == grant_slot && m_commit_keep)
+        assert (granted && m_commit_slot == grant_slot)
         else $error("tro_soft_rx: commit without its grant or slot");
+        a_commit_keep_running :
+        assert (m_commit_keep == expect_keep)
+        else
+          $error(
+              "tro_soft_rx: commit keep %0d for bundle %0d, running %0d at the grant",
+              m_commit_keep,
+              m_commit_desc[`TRO_COMMIT_BUNDLE],
+              expect_keep
+          );
       end
       if (m_commit_valid && m_commit_done) begin
         outcome_seen = 1;
@@ -165,8 +182,8 @@ module tro_soft_rx_chk #(
           else $error("tro_soft_rx: event OK %0d, decoder %0d", event_data[`TRO_SOFT_OK], head.ok);
           a_event_after_outcome :
           assert (!event_data[`TRO_SOFT_DATA] ||
-                  (outcome_seen && outcome != `TRO_OUTCOME_BEYOND && words_left == 0 &&
-                   write_words == WORDS))
+                  (outcome_seen && expect_keep && outcome != `TRO_OUTCOME_BEYOND &&
+                   words_left == 0 && write_words == WORDS))
           else $error("tro_soft_rx: data event before its store outcome");
           a_event_data_psn :
           assert (!event_data[`TRO_SOFT_DATA] ||
@@ -174,7 +191,7 @@ module tro_soft_rx_chk #(
                   event_data[`TRO_SOFT_EPOCH] == head.frame[`TRO_HDR_EPOCH])
           else $error("tro_soft_rx: event PSN or epoch differs from the header");
           a_stored_has_event_data :
-          assert (!(granted && outcome_seen && outcome != `TRO_OUTCOME_BEYOND) ||
+          assert (!(granted && outcome_seen && expect_keep && outcome != `TRO_OUTCOME_BEYOND) ||
                   event_data[`TRO_SOFT_DATA])
           else $error("tro_soft_rx: stored flit without DATA in its event");
           results.pop_front();
@@ -184,6 +201,7 @@ module tro_soft_rx_chk #(
         write_words = 0;
       end
     end
+    running_before = rst_n ? bundle_running : '0;
   end
 
   a_reset_quiet :
@@ -236,10 +254,12 @@ endmodule
 
 bind tro_soft_rx tro_soft_rx_chk #(
     .PATHS   (PATHS),
+    .BUNDLES (BUNDLES),
     .DECODERS(DECODERS)
 ) u_tro_soft_rx_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .bundle_running  (bundle_running),
     .s_out_valid     (s_out_valid),
     .s_out_ready     (s_out_ready),
     .s_out_beat      (s_out_beat),
@@ -254,6 +274,7 @@ bind tro_soft_rx tro_soft_rx_chk #(
     .m_commit_valid  (m_commit_valid),
     .m_commit_keep   (m_commit_keep),
     .m_commit_slot   (m_commit_slot),
+    .m_commit_desc   (m_commit_desc),
     .m_commit_done   (m_commit_done),
     .m_commit_outcome(m_commit_outcome),
     .event_valid     (event_valid),

@@ -2,11 +2,13 @@
 
 module tro_soft_rx #(
     parameter PATHS    = `TRO_PATHS,
+    parameter BUNDLES  = `TRO_BUNDLES,
     parameter DECODERS = `TRO_SOFT_DECODERS
 ) (
     input wire                              clk,
     input wire                              rst_n,
     input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input wire [             BUNDLES-1:0] bundle_running,
 
     // Decoded frames from the soft decoders
     input  wire [                  DECODERS-1:0] s_out_valid,
@@ -42,8 +44,9 @@ module tro_soft_rx #(
   // Flit check of the soft decoders' results. A frame is taken whole from
   // one decoder into one of two result entries while its CRC runs, and its
   // payload words go to the entry's buffer. Results then leave in order: a
-  // good data flit asks the flit store for a slot, streams its six words and
-  // commits, and every result ends with one event to its path.
+  // good data flit of a running bundle asks the flit store for a slot,
+  // streams its six words and commits, and every result ends with one event
+  // to its path.
 
   localparam RESULTS = 2;
   localparam BEAT_W = `TRO_BEAT_IDX_W;
@@ -250,13 +253,30 @@ module tro_soft_rx #(
     end
   endgenerate
 
+  // Bundle state, a cycle late. The path manager's bundle_running can follow
+  // a link-state word that link receive offers in the same cycle, and we keep
+  // that chain off the head decision. A soft-decoded flit never ends
+  // answering, so a result that meets the first running cycle is discarded
+  // and replayed, which costs time but loses nothing.
+  reg [BUNDLES-1:0] running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= {BUNDLES{1'b0}};
+    end else begin
+      running_reg <= bundle_running;
+    end
+  end
+
   // Head result
   wire [TAG_W-1:0] head_tag = tag_reg[out_entry_reg];
   wire [KEPT_HDR_W-1:0] head_header = header_reg[out_entry_reg];
   wire head_ok = decode_ok_reg[out_entry_reg];
   wire head_data = head_header[`TRO_HDR_KIND] == `TRO_KIND_DATA;
-  wire head_store = head_ok && pass_reg[out_entry_reg] && head_data;
   wire [PATH_W-1:0] head_path = head_tag[TAG_PATH_LSB+:PATH_W];
+  wire [BUNDLE_W-1:0] head_bundle = cfg_path_bundle[head_path*BUNDLE_W+:BUNDLE_W];
+  wire head_running = running_reg[head_bundle];
+  wire head_store = head_ok && pass_reg[out_entry_reg] && head_data && head_running;
   wire head_ready = checked_reg[out_entry_reg];
 
   // Store write and commit
@@ -266,6 +286,7 @@ module tro_soft_rx #(
   reg [WORD_ADDR_W-1:0] stream_word_reg;
   reg write_valid_reg;
   reg commit_reg;
+  reg keep_reg;
   reg done_reg;
   reg [`TRO_SLOT_ID_W-1:0] slot_reg;
   reg [`TRO_OUTCOME_W-1:0] outcome_reg;
@@ -328,7 +349,16 @@ module tro_soft_rx #(
     end
   end
 
-  wire [BUNDLE_W-1:0] head_bundle = cfg_path_bundle[head_path*BUNDLE_W+:BUNDLE_W];
+  // A bundle that stops running while the slot is requested gets the flit
+  // committed with keep low, so its slot is freed and nothing is marked
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      keep_reg <= 1'b0;
+    end else if (grant) begin
+      keep_reg <= head_running;
+    end
+  end
+
   wire [`TRO_COMMIT_W-1:0] commit_desc;
 
   assign commit_desc[`TRO_COMMIT_BUNDLE] = head_bundle;
@@ -338,6 +368,10 @@ module tro_soft_rx #(
 
   // Event and counters. The PSN and epoch come from the flit's own header
   // when it decoded, and the epoch falls back to the block's arrival epoch.
+  // A data flit discarded because its bundle is not running leaves DATA
+  // clear, so its PSN stays open and the sender replays it. The flit may
+  // have been sent after the partner's initialization, and a soft-decoded
+  // flit cannot end answering.
   reg [PATHS-1:0] event_valid_reg;
   reg [`TRO_SOFT_EVENT_W-1:0] event_data_reg;
   reg [PATHS-1:0] crc_error_reg;
@@ -346,7 +380,8 @@ module tro_soft_rx #(
   reg [PATHS-1:0] soft_fail_reg;
 
   wire [PATHS-1:0] head_path_bit = {{(PATHS - 1) {1'b0}}, 1'b1} << head_path;
-  wire event_data_flag = store_end && (outcome_reg != `TRO_OUTCOME_BEYOND);
+  wire store_kept = store_end && keep_reg;
+  wire event_data_flag = store_kept && (outcome_reg != `TRO_OUTCOME_BEYOND);
   wire [`TRO_SOFT_EVENT_W-1:0] event_next;
 
   assign event_next[`TRO_SOFT_ARRIVAL] = head_tag[TAG_ARRIVAL_LSB+:`TRO_ARRIVAL_W];
@@ -365,7 +400,7 @@ module tro_soft_rx #(
     end else begin
       event_valid_reg <= head_path_bit & {PATHS{finish}};
       crc_error_reg   <= head_path_bit & {PATHS{finish && head_ok && !pass_reg[out_entry_reg]}};
-      flit_rx_reg     <= head_path_bit & {PATHS{store_end && (outcome_reg == `TRO_OUTCOME_STORED)}};
+      flit_rx_reg     <= head_path_bit & {PATHS{store_kept && (outcome_reg == `TRO_OUTCOME_STORED)}};
       soft_ok_reg     <= head_path_bit & {PATHS{finish && head_ok}};
       soft_fail_reg   <= head_path_bit & {PATHS{finish && !head_ok}};
     end
@@ -383,7 +418,7 @@ module tro_soft_rx #(
   assign m_wr_valid     = rst_n && write_valid_reg;
   assign m_wr_data      = buffer_data[out_entry_reg];
   assign m_commit_valid = rst_n && commit_reg;
-  assign m_commit_keep  = 1'b1;
+  assign m_commit_keep  = keep_reg;
   assign m_commit_slot  = slot_reg;
   assign m_commit_desc  = commit_desc;
   assign event_valid    = event_valid_reg & {PATHS{rst_n}};

@@ -558,11 +558,13 @@ module tro_top #(
 
     tro_soft_rx #(
         .PATHS   (PATHS),
+        .BUNDLES (BUNDLES),
         .DECODERS(SOFT_DECODERS)
     ) soft_rx (
         .clk             (clk),
         .rst_n           (rst_n),
         .cfg_path_bundle (cfg_path_bundle),
+        .bundle_running  (bundle_running),
         .s_out_valid     (out_valid),
         .s_out_ready     (out_ready),
         .s_out_beat      (out_beat),
