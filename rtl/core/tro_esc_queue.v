@@ -74,16 +74,55 @@ module tro_esc_queue #(
   reg [ENTRY_W-1:0] copy_entry_reg[0:PATHS-1];
 
   // Requester ranks. ahead_reg[i*PATHS+j] is set when path j comes before
-  // path i in the current round-robin order, so the rank of a request is a
-  // masked population count and no rotation sits in the answer path.
+  // path i in the current round-robin order, so no rotation sits in the
+  // answer path. A rank is kept as a saturating thermometer (bit k set when
+  // at least k + 1 requests are ahead), merged over a balanced tree, and is
+  // only ever compared with constants under a registered one-hot count of
+  // free entries. Counting busy entries and comparing two sums in the
+  // answer cycle left no time for the path's own logic behind the answer.
+  localparam LEAVES = 1 << PATH_W;
+  localparam RANK_T = ENTRIES + 1;
+
   reg [PATH_W-1:0] first_reg;
   reg [PATHS*PATHS-1:0] ahead_reg;
-  reg [COUNT_W-1:0] rank[0:PATHS-1];
+  reg [ENTRIES:0] free_onehot_reg;
+  reg [RANK_T-1:0] node[1:2*LEAVES-1];
+  reg [RANK_T-1:0] ahead_count[0:PATHS-1];
   reg [COUNT_W-1:0] free_count;
   reg [COUNT_W-1:0] free_rank[0:ENTRIES-1];
   wire [PATHS-1:0] request = s_esc_req & {PATHS{rst_n}};
   reg [PATHS-1:0] grant;
   reg [PATHS-1:0] refuse;
+  integer k;
+  integer n;
+
+  function [RANK_T-1:0] merge;
+    input [RANK_T-1:0] left;
+    input [RANK_T-1:0] right;
+    integer x;
+    integer y;
+    begin
+      merge = left | right;
+      for (x = 0; x < RANK_T; x = x + 1) begin
+        for (y = 0; x + y + 1 < RANK_T; y = y + 1) begin
+          merge[x+y+1] = merge[x+y+1] | (left[x] & right[y]);
+        end
+      end
+    end
+  endfunction
+
+  // Thermometer rank equal to a value from 0 to ENTRIES
+  function rank_is;
+    input [RANK_T-1:0] count;
+    input integer value;
+    begin
+      if (value == 0) begin
+        rank_is = !count[0];
+      end else begin
+        rank_is = count[value-1] && !count[value];
+      end
+    end
+  endfunction
 
   always @* begin
     free_count = {COUNT_W{1'b0}};
@@ -92,11 +131,21 @@ module tro_esc_queue #(
       free_count   = free_count + {{(COUNT_W - 1) {1'b0}}, !busy_reg[j]};
     end
     for (i = 0; i < PATHS; i = i + 1) begin
-      rank[i] = {COUNT_W{1'b0}};
-      for (j = 0; j < PATHS; j = j + 1) begin
-        rank[i] = rank[i] + {{(COUNT_W - 1) {1'b0}}, request[j] && ahead_reg[i*PATHS+j]};
+      for (n = 1; n < 2 * LEAVES; n = n + 1) begin
+        node[n] = {RANK_T{1'b0}};
       end
-      grant[i]  = request[i] && (rank[i] < free_count);
+      for (j = 0; j < PATHS; j = j + 1) begin
+        node[LEAVES+j][0] = request[j] && ahead_reg[i*PATHS+j];
+      end
+      for (n = LEAVES - 1; n > 0; n = n - 1) begin
+        node[n] = merge(node[2*n], node[2*n+1]);
+      end
+      ahead_count[i] = node[1];
+      grant[i] = 1'b0;
+      for (k = 1; k <= ENTRIES; k = k + 1) begin
+        grant[i] = grant[i] || (free_onehot_reg[k] && !ahead_count[i][k-1]);
+      end
+      grant[i]  = grant[i] && request[i];
       refuse[i] = request[i] && !grant[i];
     end
   end
@@ -117,7 +166,12 @@ module tro_esc_queue #(
     for (i = 0; i < PATHS; i = i + 1) begin
       path_new_entry[i] = {ENTRY_W{1'b0}};
       for (j = 0; j < ENTRIES; j = j + 1) begin
-        grant_entry[i][j] = grant[i] && !busy_reg[j] && (free_rank[j] == rank[i]);
+        grant_entry[i][j] = 1'b0;
+        for (k = 0; k < ENTRIES; k = k + 1) begin
+          grant_entry[i][j] = grant_entry[i][j] ||
+              ((free_rank[j] == k[COUNT_W-1:0]) && rank_is(ahead_count[i], k));
+        end
+        grant_entry[i][j] = grant_entry[i][j] && grant[i] && !busy_reg[j];
         if (grant_entry[i][j]) begin
           path_new_entry[i] = path_new_entry[i] | j[ENTRY_W-1:0];
           entry_new_path[j] = entry_new_path[j] | i[PATH_W-1:0];
@@ -138,8 +192,10 @@ module tro_esc_queue #(
     any_refused   = |refuse;
     first_refused = {PATH_W{1'b0}};
     for (i = 0; i < PATHS; i = i + 1) begin
-      if (refuse[i] && (rank[i] == free_count)) begin
-        first_refused = first_refused | i[PATH_W-1:0];
+      for (k = 0; k <= ENTRIES; k = k + 1) begin
+        if (refuse[i] && (free_count == k[COUNT_W-1:0]) && rank_is(ahead_count[i], k)) begin
+          first_refused = first_refused | i[PATH_W-1:0];
+        end
       end
     end
   end
@@ -426,13 +482,33 @@ module tro_esc_queue #(
     end
   end
 
+  wire [ENTRIES-1:0] busy_next = (busy_reg & ~entry_abandoned & ~entry_loaded) | entry_granted;
+  reg [COUNT_W-1:0] free_next_count;
+
+  always @* begin
+    free_next_count = {COUNT_W{1'b0}};
+    for (j = 0; j < ENTRIES; j = j + 1) begin
+      free_next_count = free_next_count + {{(COUNT_W - 1) {1'b0}}, !busy_next[j]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_onehot_reg <= {1'b1, {ENTRIES{1'b0}}};
+    end else begin
+      for (k = 0; k <= ENTRIES; k = k + 1) begin
+        free_onehot_reg[k] <= ({{(32 - COUNT_W) {1'b0}}, free_next_count} == k);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg     <= {ENTRIES{1'b0}};
       complete_reg <= {ENTRIES{1'b0}};
       loading_reg  <= {ENTRIES{1'b0}};
     end else begin
-      busy_reg <= (busy_reg & ~entry_abandoned & ~entry_loaded) | entry_granted;
+      busy_reg <= busy_next;
       complete_reg <= (complete_reg | entry_filled) & ~entry_loaded & ~entry_granted;
       for (j = 0; j < ENTRIES; j = j + 1) begin
         if (load_start && oldest[j]) begin
