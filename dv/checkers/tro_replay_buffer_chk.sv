@@ -185,6 +185,18 @@ module tro_replay_buffer_chk #(
   else $error("tro_replay_buffer: PSN_LOW %0d with an empty window, next PSN %0d", psn_low,
               next_psn);
 
+  // A flush closes every PSN entry except one opened in the flush cycle, and
+  // drops the events owed to other paths
+  logic [Slots-1:0] flush_keep;
+
+  assign flush_keep = s_sent_valid ? (Slots'(1) << next_psn[5:0]) : '0;
+
+  a_flush_closes :
+  assert property (@(posedge clk) rst_n && flush |=> !rst_n || ((open & ~$past(
+      flush_keep
+  )) == '0 && (owe_ack | owe_mark) == '0 && !m_entry_ack_valid && !m_entry_mark_valid))
+  else $error("tro_replay_buffer: PSN entries or owed events left open by a flush");
+
   // Transmissions
   a_sent_room :
   assert property (@(posedge clk) rst_n && s_sent_valid |-> (s_sent_new ? room_new : room_replay))

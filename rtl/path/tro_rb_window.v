@@ -16,6 +16,7 @@ module tro_rb_window #(
     input wire                      restart,
     input wire [`TRO_PATH_ID_W-1:0] path_id,
     input wire                      path_down,
+    input wire                      flush,
     input wire                      tx_epoch,
     input wire [              15:0] cfg_timer_limit,
 
@@ -74,21 +75,6 @@ module tro_rb_window #(
       for (j = 0; j < SLOTS; j = j + 1) begin
         from = j[SLOT_W-1:0] - amount;
         rotate_up[j] = vector[from];
-      end
-    end
-  endfunction
-
-  // Bit j of the result takes slot (j + amount) mod 64 of the vector
-  function [SLOTS-1:0] rotate_down;
-    input [SLOTS-1:0] vector;
-    input [SLOT_W-1:0] amount;
-    integer j;
-    reg [SLOT_W-1:0] from;
-    begin
-      rotate_down = {SLOTS{1'b0}};
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        from = j[SLOT_W-1:0] + amount;
-        rotate_down[j] = vector[from];
       end
     end
   endfunction
@@ -259,8 +245,8 @@ module tro_rb_window #(
       local_ack_hit  <= {HIT_W{1'b0}};
       local_mark_hit <= {HIT_W{1'b0}};
     end else begin
-      local_ack_hit  <= ack_hit;
-      local_mark_hit <= mark_hit;
+      local_ack_hit  <= flush ? {HIT_W{1'b0}} : ack_hit;
+      local_mark_hit <= flush ? {HIT_W{1'b0}} : mark_hit;
     end
   end
 
@@ -297,8 +283,8 @@ module tro_rb_window #(
       entry_ack_valid_reg  <= 1'b0;
       entry_mark_valid_reg <= 1'b0;
     end else begin
-      entry_ack_valid_reg  <= ack_pick_valid;
-      entry_mark_valid_reg <= mark_pick_valid;
+      entry_ack_valid_reg  <= ack_pick_valid && !flush;
+      entry_mark_valid_reg <= mark_pick_valid && !flush;
     end
   end
 
@@ -311,7 +297,10 @@ module tro_rb_window #(
     end
   end
 
-  // Slot state
+  // Slot state. A flush frees every data entry of the bundle's paths, so it
+  // closes every PSN entry and drops the events owed for them. Otherwise an
+  // entry opened before the flush could stay open while its data entry's
+  // generation wraps, and its late ACK would free a live entry.
   always @* begin
     open_next = open_reg & ~(close_ack | close_mark);
     owe_ack_next = owe_ack_reg | (close_ack & ~slot_local);
@@ -321,6 +310,11 @@ module tro_rb_window #(
     end
     if (mark_pick_valid) begin
       owe_mark_next[mark_pick] = 1'b0;
+    end
+    if (flush) begin
+      open_next = {SLOTS{1'b0}};
+      owe_ack_next = {SLOTS{1'b0}};
+      owe_mark_next = {SLOTS{1'b0}};
     end
     if (sent_take) begin
       open_next[next_slot] = 1'b1;
@@ -346,25 +340,40 @@ module tro_rb_window #(
     end
   end
 
-  // Oldest open entry, one cycle behind the open bits
-  wire [ SLOTS-1:0] open_from_low;
-  reg  [SLOT_W-1:0] oldest_offset;
-
-  assign open_from_low = rotate_down(open_reg, psn_low_reg[SLOT_W-1:0]);
+  // Oldest open entry, one cycle behind the open bits. We search the slots
+  // from PSN_LOW upward and, when none is open there, the wrapped slots
+  // below it, so no rotate or add sits on the feedback into PSN_LOW.
+  wire [SLOT_W-1:0] low_slot = psn_low_reg[SLOT_W-1:0];
+  reg  [ SLOTS-1:0] open_upper;
+  reg  [SLOT_W-1:0] upper_first;
+  reg  [SLOT_W-1:0] wrapped_first;
+  reg  [ PSN_W-1:0] oldest_psn;
 
   always @* begin
-    oldest_offset = {SLOT_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      open_upper[s] = open_reg[s] && (s[SLOT_W-1:0] >= low_slot);
+    end
+    upper_first   = {SLOT_W{1'b0}};
+    wrapped_first = {SLOT_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (open_from_low[s]) begin
-        oldest_offset = s[SLOT_W-1:0];
+      if (open_upper[s]) begin
+        upper_first = s[SLOT_W-1:0];
       end
+      if (open_reg[s]) begin
+        wrapped_first = s[SLOT_W-1:0];
+      end
+    end
+    if (|open_upper) begin
+      oldest_psn = {psn_low_reg[PSN_W-1], upper_first};
+    end else begin
+      oldest_psn = {!psn_low_reg[PSN_W-1], wrapped_first};
     end
   end
 
   // Sequence numbers
   always @* begin
     next_psn_next = next_psn_reg + sent_take;
-    psn_low_next  = any_open ? (psn_low_reg + oldest_offset) : next_psn_reg;
+    psn_low_next  = any_open ? oldest_psn : next_psn_reg;
     if (restart_d2_reg) begin
       next_psn_next = {PSN_W{1'b0}};
       psn_low_next  = {PSN_W{1'b0}};

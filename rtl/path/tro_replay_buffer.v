@@ -166,6 +166,7 @@ module tro_replay_buffer #(
       .restart           (restart),
       .path_id           (path_id),
       .path_down         (path_down),
+      .flush             (flush),
       .tx_epoch          (tx_epoch),
       .cfg_timer_limit   (cfg_timer_limit),
       .s_ack_valid       (s_ack_valid),

@@ -29,6 +29,7 @@ module replay_buffer_agent #(
   localparam int SettleQuiet = 6;
   localparam int SettleMax = 300;
   localparam int AgeLimit = 50000;
+  localparam int FirstDirectedSeed = 4;
 
   int passed = 0;
   int failed = 0;
@@ -824,6 +825,8 @@ module replay_buffer_agent #(
     settle_and_compare(0, 0, 0, 0, 0);
   endtask
 
+  // A flush frees every data entry and closes every open PSN entry without
+  // a mark, a timeout or an event, so PSN_LOW moves up to the next PSN
   task automatic step_flush();
     flush = 1'b1;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -832,6 +835,8 @@ module replay_buffer_agent #(
       entry_marked[e] = 1'b0;
       entry_away[e] = 1'b0;
     end
+    for (int p = 0; p < PsnSpace; p++) psn_open[p] = 1'b0;
+    recompute_low();
     count_flushes++;
     next_cycle();
     clear_inputs();
@@ -905,6 +910,276 @@ module replay_buffer_agent #(
     step_remote_events(2);
   endtask
 
+  // Directed cases, one per seed from FirstDirectedSeed on
+
+  // Nothing in use and no PSN entry open
+  task automatic clean_start();
+    step_flush();
+    step_timeout();
+  endtask
+
+  function automatic logic [RecW-1:0] ack_record_below(input int psn);
+    logic [RecW-1:0] record;
+    record = nak_record(psn);
+    record[`TRO_REC_NAK] = 1'b0;
+    return record;
+  endfunction
+
+  task automatic drive_records(input logic [Paths-1:0] valid, input logic [Paths*RecW-1:0] records,
+                               output int naks);
+    ack_valid = valid;
+    ack_rec = records;
+    naks = update_model(valid, records, 1'b0);
+    next_cycle();
+    clear_inputs();
+  endtask
+
+  // Replay of the requested entry on this path in the current cycle
+  task automatic grant_here(output int entry);
+    entry = int'(replay_ref[`TRO_REF_ENTRY]);
+    replay_grant = 1'b1;
+    entry_marked[entry] = 1'b0;
+    drive_replay(replay_ref);
+    next_cycle();
+    clear_inputs();
+  endtask
+
+  // DR-1: two NAK records for one PSN in one cycle give one mark and one
+  // replay. The replay's ACK frees the entry, a new flit takes it, and the
+  // ACK and mark that a second replay would have earned, with the old
+  // generation, leave the new flit alone.
+  task automatic directed_double_nak();
+    int psn;
+    int first_psn;
+    int entry;
+    int gen;
+    int naks;
+    int replayed;
+    bit reused;
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    for (int round = 0; round < 3; round++) begin
+      clean_start();
+      psn = model_next;
+      first_psn = psn;
+      step_new_flit();
+      entry = int'(psn_ref[psn][`TRO_REF_ENTRY]);
+      gen = entry_gen[entry];
+
+      valid = '0;
+      records = '0;
+      valid[round] = 1'b1;
+      records[round*RecW+:RecW] = nak_record(psn);
+      valid[Paths-1-round] = 1'b1;
+      records[(Paths-1-round)*RecW+:RecW] = nak_record(psn);
+      drive_records(valid, records, naks);
+      settle_and_compare(1, 1, 0, 0, 0);
+      check(naks == 1 && entry_marked[entry], "two NAK records in one cycle mark the entry once");
+      check(replay_req && replay_ref == make_ref(int'(PATH_ID), entry, gen),
+            "one replay request for the doubly NAKed entry");
+
+      grant_here(replayed);
+      settle_and_compare(0, 0, 0, 0, 1);
+      check(replayed == entry && !replay_req, "no second replay of a doubly NAKed entry");
+
+      valid = '0;
+      records = '0;
+      valid[(round + 2) % Paths] = 1'b1;
+      records[((round+2)%Paths)*RecW+:RecW] = ack_record_below(model_next);
+      drive_records(valid, records, naks);
+      settle_and_compare(0, 0, 0, 0, 0);
+      check(!entry_used[entry] && entry_gen[entry] == (gen + 1) % GenSpace,
+            "the replay's ACK frees the entry once");
+
+      reused = 1'b0;
+      for (int f = 0; f < ENTRIES && !reused && model_room_new(); f++) begin
+        psn = model_next;
+        step_new_flit();
+        reused = int'(psn_ref[psn][`TRO_REF_ENTRY]) == entry;
+      end
+      check(reused, "a new flit takes the freed entry");
+
+      event_ack_valid[round] = 1'b1;
+      event_ack_ref[round*RefW+:RefW] = make_ref(int'(PATH_ID), entry, gen);
+      event_mark_valid[Paths-1] = 1'b1;
+      event_mark_ref[(Paths-1)*RefW+:RefW] = make_ref(int'(PATH_ID), entry, gen);
+      valid = '0;
+      records = '0;
+      valid[Paths-1] = 1'b1;
+      records[(Paths-1)*RecW+:RecW] = nak_record(first_psn);
+      ack_valid = valid;
+      ack_rec = records;
+      naks = update_model(valid, records, 1'b0);
+      next_cycle();
+      clear_inputs();
+      settle_and_compare(naks, naks, 0, 0, 0);
+      check(entry_used[entry] && entry_gen[entry] == (gen + 1) % GenSpace,
+            "stale ACK and mark of the old generation leave the new flit");
+    end
+  endtask
+
+  // DR-1: a NAK of the only open PSN entry at every cycle around its timer
+  // expiry, so one of them meets it, gives one mark and one replay
+  task automatic directed_nak_timer();
+    int entry;
+    int psn;
+    int latency;
+    int limit;
+    int replayed;
+    limit = 24;
+    clean_start();
+
+    // When the timer fires for a lone flit
+    timer_limit = limit[15:0];
+    drive_new_flit(entry);
+    next_cycle();
+    clear_inputs();
+    latency = 0;
+    while (seen_timeouts == 0 && latency < 4 * limit) begin
+      next_cycle();
+      clear_inputs();
+      latency++;
+    end
+    check(seen_timeouts == 1 && latency >= limit - 2 && latency <= limit + 4, $sformatf(
+          "timer of %0d cycles fired after %0d", limit, latency));
+    void'(update_model('0, '0, 1'b1));
+    settle_and_compare(0, 0, 1, 1, 0);
+    step_grant(1'b1);
+    step_remote_events(2);
+
+    for (int offset = -4; offset <= 4; offset++) begin
+      psn = model_next;
+      drive_new_flit(entry);
+      next_cycle();
+      clear_inputs();
+      repeat (latency + offset) begin
+        next_cycle();
+        clear_inputs();
+      end
+      ack_valid[1] = 1'b1;
+      ack_rec[RecW+:RecW] = nak_record(psn);
+      ack_valid[Paths-2] = 1'b1;
+      ack_rec[(Paths-2)*RecW+:RecW] = nak_record(psn);
+      void'(update_model(ack_valid, ack_rec, 1'b1));
+      next_cycle();
+      clear_inputs();
+      repeat (limit + 4) next_cycle();
+      check(seen_naks + seen_timeouts >= 1 && seen_naks <= 1 && seen_timeouts <= 1, $sformatf(
+            "offset %0d: %0d NAK counts and %0d timeouts for one lost flit", offset, seen_naks,
+            seen_timeouts));
+      if (seen_naks == 1 && seen_timeouts == 1) count_races++;
+      settle_and_compare(0, 1, 0, 1, 0);
+      check(entry_marked[entry] && replay_req && int'(replay_ref[`TRO_REF_ENTRY]) == entry,
+            $sformatf("offset %0d: the entry is marked once and requested", offset));
+      grant_here(replayed);
+      settle_and_compare(0, 0, 0, 0, 1);
+      check(!replay_req, $sformatf("offset %0d: a second replay requested", offset));
+      void'(update_model('0, '0, 1'b1));
+      repeat (limit + 8) next_cycle();
+      settle_and_compare(0, 0, 1, 1, 0);
+      step_grant(1'b1);
+      step_remote_events(2);
+    end
+    timer_limit = TimerOff;
+  endtask
+
+  // DR-2: marks made by a path down survive the restart, the data stays
+  // readable for other paths meanwhile, and once the path is back its own
+  // marks go out on it from PSN 0 and are freed by their ACKs
+  task automatic directed_restart_marks();
+    int entries[$];
+    int psn;
+    int replayed;
+    int naks;
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    clean_start();
+    repeat (ENTRIES < 4 ? ENTRIES : 4) begin
+      psn = model_next;
+      step_new_flit();
+      entries.push_back(int'(psn_ref[psn][`TRO_REF_ENTRY]));
+    end
+
+    path_down = 1'b1;
+    restart = 1'b1;
+    void'(update_model('0, '0, 1'b1));
+    model_next = 0;
+    model_low = 0;
+    next_cycle();
+    clear_inputs();
+    settle_and_compare(0, 0, 0, 0, 0);
+    foreach (entries[i]) check(entry_marked[entries[i]], "path down marks every entry in flight");
+
+    // A long restart: marks held, remote reads served, nothing taken here
+    repeat (200) next_cycle();
+    settle_and_compare(0, 0, 0, 0, 0);
+    check(!room_new && !room_replay, "room shown while the path is down");
+    repeat (6) step_read();
+    foreach (entries[i]) check(entry_marked[entries[i]], "marks kept through the restart");
+
+    path_down = 1'b0;
+    restart = 1'b0;
+    tx_epoch = !tx_epoch;
+    next_cycle();
+    settle_and_compare(0, 0, 0, 0, 0);
+    check(next_psn == 0 && psn_low == 0, "PSN window starts again at zero");
+
+    foreach (entries[i]) begin
+      check(replay_req, "marked entry not requested after the restart");
+      if (!replay_req) break;
+      grant_here(replayed);
+      settle_and_compare(0, 0, 0, 0, 1);
+    end
+    check(model_next == entries.size(), "every marked entry replayed on the original path");
+
+    valid = '0;
+    records = '0;
+    valid[3] = 1'b1;
+    records[3*RecW+:RecW] = ack_record_below(model_next);
+    drive_records(valid, records, naks);
+    settle_and_compare(0, 0, 0, 0, 0);
+    foreach (entries[i]) check(!entry_used[entries[i]], "replayed entry freed by its ACK");
+  endtask
+
+  // In one cycle an ACK wins over the path down for the same PSN entry: the
+  // acknowledged flit is freed, the next one is marked
+  task automatic directed_ack_with_down();
+    int first;
+    int second;
+    int psn;
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    for (int round = 0; round < 3; round++) begin
+      clean_start();
+      psn = model_next;
+      step_new_flit();
+      first = int'(psn_ref[psn][`TRO_REF_ENTRY]);
+      step_new_flit();
+      second = int'(psn_ref[(psn+1)%PsnSpace][`TRO_REF_ENTRY]);
+      valid = '0;
+      records = '0;
+      valid[round + 4] = 1'b1;
+      records[(round+4)*RecW+:RecW] = ack_record_below((psn + 1) % PsnSpace);
+      ack_valid = valid;
+      ack_rec = records;
+      path_down = 1'b1;
+      restart = 1'b1;
+      void'(update_model(valid, records, 1'b1));
+      model_next = 0;
+      model_low = 0;
+      next_cycle();
+      clear_inputs();
+      settle_and_compare(0, 0, 0, 0, 0);
+      check(!entry_used[first] && entry_marked[second],
+            "ACK in the cycle of the path down frees its entry and the other is marked");
+      path_down = 1'b0;
+      restart = 1'b0;
+      tx_epoch = !tx_epoch;
+      next_cycle();
+      settle_and_compare(0, 0, 0, 0, 0);
+    end
+  endtask
+
   // Many steps of one kind in a row fill the window and the entries
   task automatic run_step(input int kind);
     case (kind)
@@ -939,6 +1214,7 @@ module replay_buffer_agent #(
   endfunction
 
   initial begin
+    int seed_value;
     reset_model();
     seen_naks = 0;
     seen_timeouts = 0;
@@ -948,6 +1224,17 @@ module replay_buffer_agent #(
     next_cycle();
     step_stream(140);
     step_away_scenario();
+    if ($value$plusargs("seed=%d", seed_value)) begin
+      case (seed_value)
+        FirstDirectedSeed: directed_double_nak();
+        FirstDirectedSeed + 1: directed_nak_timer();
+        FirstDirectedSeed + 2: directed_restart_marks();
+        FirstDirectedSeed + 3: directed_ack_with_down();
+        default: ;
+      endcase
+      if (seed_value >= FirstDirectedSeed && seed_value <= FirstDirectedSeed + 3)
+        $display("%s: directed case of seed %0d done at %0t", NAME, seed_value, $time);
+    end
     for (int step = 0; step < STEPS; step++) begin
       int kind;
       kind = draw_kind();
