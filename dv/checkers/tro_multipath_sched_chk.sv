@@ -189,6 +189,12 @@ module tro_multipath_sched_chk #(
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & (replay_block_model | m_replay_valid)) == '0)
   else $error("tro_multipath_sched: new flit offered to path %b that has a replay waiting", m_desc_valid);
 
+  // A new flit is shown only to a path that takes it in the same cycle, so
+  // no offer waits on the shared bus
+  a_desc_taken :
+  assert property (@(posedge clk) rst_n |-> (m_desc_valid & ~m_desc_ready) == '0)
+  else $error("tro_multipath_sched: new flit offered to path %b that cannot take it", m_desc_valid);
+
   a_desc_room :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & ~room_new) == '0)
   else $error("tro_multipath_sched: new flit offered to a path without room");

@@ -1,12 +1,13 @@
 `include "tro_defs.vh"
 
 // Multipath scheduler. Each grant from the switch waits in the holding
-// register of its output bundle and is offered to one path of that bundle,
-// picked by smooth weighted round robin among the usable paths with room for
-// a new flit. The held grants share one offer bus in round robin. Replay requests of marked data entries are
-// offered, one at a time, to the healthiest usable path of the bundle other
-// than the original, to the original when no other is usable, and wake a
-// standby path when it is the only alternate.
+// register of its output bundle until one of the bundle's paths can take it,
+// and then goes to the path picked by smooth weighted round robin among the
+// usable paths whose link transmit takes a new flit in that cycle. The held
+// grants share one offer bus in round robin. Replay requests of marked data
+// entries are offered, one at a time, to the healthiest usable path of the
+// bundle other than the original, to the original when no other is usable,
+// and wake a standby path when it is the only alternate.
 module tro_multipath_sched #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -314,10 +315,9 @@ module tro_multipath_sched #(
         end
     end
 
-    // Paths open to a new flit, and paths kept for a replay. A path is kept
-    // while a requested replay would go on it, so that a marked entry goes
-    // ahead of any new flit there, also in the cycle its offer is loaded.
-    wire [PATHS-1:0]    path_open = path_usable & room_new;
+    // Paths kept for a replay. A path is kept while a requested replay would
+    // go on it, so that a marked entry goes ahead of any new flit there, also
+    // in the cycle its offer is loaded.
     reg  [PATHS-1:0]    replay_block;
 
     // In the first cycle of a request its target is not known yet, so every
@@ -335,6 +335,63 @@ module tro_multipath_sched #(
         end
     end
 
+    // Weights for the new-flit scores, registered to keep the weight port
+    // off the score update. A weight change reaches the scores a cycle late.
+    reg  [WEIGHT_W-1:0] score_weight_reg [0:PATHS-1];
+
+    always @(posedge clk) begin : score_weight
+        integer p;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            score_weight_reg[p] <= weight[p];
+        end
+    end
+
+    // Smooth weighted round robin scores, and each path's score after this
+    // round's gain
+    reg  [SCORE_W-1:0]  score_reg   [0:PATHS-1];
+    reg  [SCORE_W:0]    score_gain  [0:PATHS-1];
+    reg  [PATHS-1:0]    path_due;
+
+    always @* begin : score_due
+        integer p;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
+                + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
+            path_due[p] = !score_gain[p][SCORE_W];
+        end
+    end
+
+    // Paths with room for a new flit make up the bundle's round. The replay
+    // wait arrives late, so it is left out of the round and only keeps a
+    // path from taking the grant, which keeps it off the score update.
+    //
+    // Link transmit's ready comes from its own state and the replay offer
+    // alone, so we show a new flit only to a path whose ready is high, and
+    // every offer is taken in the cycle it is shown. An offer never waits on
+    // the shared bus for a busy path.
+    //
+    // A ready path also needs a score that is not negative after its gain,
+    // so a low weight still binds while the heavy path is full for a moment.
+    // Scores move only when a grant goes, so when no path of the round is
+    // due, every path of the round may take the grant to keep the bundle
+    // going. A due path that waits for a replay still holds the others back,
+    // because its replay goes ahead at the next free payload buffer.
+    wire [PATHS-1:0]    path_room = path_usable & room_new;
+    wire [PATHS-1:0]    path_turn = path_room & ~replay_block;
+    reg  [PATHS-1:0]    path_may;
+
+    always @* begin : due_rule
+        integer p;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & path_room & path_due));
+        end
+    end
+
+    wire [PATHS-1:0]    path_open = path_turn & m_desc_ready & path_may;
+
     // Room per output bundle
     reg  [BUNDLES-1:0]  bundle_room;
 
@@ -342,67 +399,49 @@ module tro_multipath_sched #(
         integer b;
 
         for (b = 0; b < BUNDLES; b = b + 1) begin
-            bundle_room[b] = |(bundle_paths[b] & path_open);
+            bundle_room[b] = |(bundle_paths[b] & path_room);
         end
     end
 
-    // One held grant per output bundle with its chosen path
+    // One held grant per output bundle. Its path is picked when it is offered.
     reg  [BUNDLES-1:0]  hold_valid_reg;
     reg  [DESC_W-1:0]   hold_desc_reg [0:BUNDLES-1];
-    reg  [PATHS-1:0]    hold_path_reg [0:BUNDLES-1];
 
-    // Shared offer bus: the bundle shown last cycle and not taken, and the
-    // round-robin priority
-    reg  [BUNDLES-1:0]  offer_lock_reg;
+    // Round-robin priority of the shared offer bus
     reg  [BUNDLES-1:0]  offer_mask_reg;
 
     // A held grant is dropped in the cycle its bundle is initialized or
     // flushed, so it is neither offered nor taken then
     reg  [BUNDLES-1:0]  hold_ready;
-    reg  [BUNDLES-1:0]  hold_stuck;
 
     always @* begin : hold_state
         integer b;
 
         for (b = 0; b < BUNDLES; b = b + 1) begin
             hold_ready[b] = hold_valid_reg[b] && !bundle_init[b]
-                && (|(hold_path_reg[b] & path_open));
-            hold_stuck[b] = hold_valid_reg[b] && !bundle_init[b]
-                && !(|(hold_path_reg[b] & path_open));
+                && (|(bundle_paths[b] & path_open));
         end
     end
 
-    // Bundle on the bus: the shown offer stays while its path is open
     wire [BUNDLES-1:0]  rr_masked = hold_ready & offer_mask_reg;
-    wire [BUNDLES-1:0]  rr_pick = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
+    wire [BUNDLES-1:0]  offer_select = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
         : (hold_ready & (~hold_ready + 1'b1));
-    wire [BUNDLES-1:0]  offer_select = (|(offer_lock_reg & hold_ready)) ? offer_lock_reg : rr_pick;
 
-    reg  [PATHS-1:0]    select_path;
+    reg  [PATHS-1:0]    select_paths;
     reg  [DESC_W-1:0]   select_desc;
 
     always @* begin : offer_mux
         integer b;
 
-        select_path = {PATHS{1'b0}};
+        select_paths = {PATHS{1'b0}};
         select_desc = {DESC_W{1'b0}};
         for (b = 0; b < BUNDLES; b = b + 1) begin
             if (offer_select[b]) begin
-                select_path = select_path | hold_path_reg[b];
+                select_paths = select_paths | bundle_paths[b];
                 select_desc = select_desc | hold_desc_reg[b];
             end
         end
     end
-
-    assign m_desc_valid = select_path & path_open & ~replay_block & {PATHS{rst_n}};
-    assign m_desc = select_desc;
-
-    wire                offer_shown = |m_desc_valid;
-    wire                offer_taken = |(m_desc_valid & m_desc_ready);
-    wire [BUNDLES-1:0]  hold_go = offer_select & {BUNDLES{offer_taken}};
-    wire [BUNDLES-1:0]  hold_free = ~hold_valid_reg | hold_go | bundle_init;
-
-    assign out_room = bundle_room & hold_free;
 
     // The switch grants a bundle only while out_room is high, so every grant
     // finds its holding register free and ready need not look at it
@@ -412,29 +451,19 @@ module tro_multipath_sched #(
 
     wire                grant_take = s_grant_valid && s_grant_ready;
     reg  [BUNDLES-1:0]  hold_write;
-    reg  [BUNDLES-1:0]  choose;
-    reg  [PATHS-1:0]    choose_path;
 
-    // A path is chosen when a grant arrives, and again when the chosen path
-    // is no longer open
-    always @* begin : choose_bundle
+    always @* begin : grant_bundle_decode
         integer b;
-        integer p;
 
         for (b = 0; b < BUNDLES; b = b + 1) begin
             hold_write[b] = grant_take && (grant_bundle == b[BUNDLE_W-1:0]) && !bundle_init[b];
-            choose[b] = hold_write[b] || hold_stuck[b];
-        end
-        for (p = 0; p < PATHS; p = p + 1) begin
-            choose_path[p] = |(choose & path_member[p]);
         end
     end
 
-    // Smooth weighted round robin per bundle: every open path of the bundle
-    // gains its weight, and the one with the highest score, which is picked,
-    // loses the bundle's total. Bundles have their own paths, so all four
+    // Smooth weighted round robin per bundle: every path in the round gains
+    // its weight, and the open one with the highest score, which is picked,
+    // loses the round's total. Bundles have their own paths, so all four
     // choices are made at once.
-    reg  [SCORE_W-1:0]  score_reg   [0:PATHS-1];
     reg  [PATHS-1:0]    pick;
     reg  [SUM_W-1:0]    total       [0:BUNDLES-1];
     reg  [PATHS*PATHS-1:0] score_beats;
@@ -464,8 +493,8 @@ module tro_multipath_sched #(
         for (b = 0; b < BUNDLES; b = b + 1) begin
             total[b] = {SUM_W{1'b0}};
             for (p = 0; p < PATHS; p = p + 1) begin
-                if (bundle_paths[b][p] && path_open[p]) begin
-                    total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, weight[p]};
+                if (bundle_paths[b][p] && path_room[p]) begin
+                    total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
                 end
             end
         end
@@ -481,7 +510,6 @@ module tro_multipath_sched #(
 
     // The gain is formed from registers and the weight, and the total is
     // taken off it in parallel, because the total comes late
-    reg  [SCORE_W:0]    score_gain  [0:PATHS-1];
     reg  [SCORE_W:0]    score_lose  [0:PATHS-1];
 
     reg  [SUM_W-1:0]    path_total;
@@ -497,9 +525,28 @@ module tro_multipath_sched #(
                     path_total = path_total | total[b];
                 end
             end
-            score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
-                + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, weight[p]};
             score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
+        end
+    end
+
+    // Offer: the picked path of the bundle on the bus
+    assign m_desc_valid = pick & select_paths & {PATHS{rst_n}};
+    assign m_desc = select_desc;
+
+    wire                offer_taken = |(m_desc_valid & m_desc_ready);
+    wire [BUNDLES-1:0]  hold_go = offer_select & {BUNDLES{offer_taken}};
+    wire [BUNDLES-1:0]  hold_free = ~hold_valid_reg | hold_go | bundle_init;
+
+    assign out_room = bundle_room & hold_free;
+
+    // Scores of the bundle move when its grant is taken
+    reg  [PATHS-1:0]    score_move;
+
+    always @* begin : score_select
+        integer p;
+
+        for (p = 0; p < PATHS; p = p + 1) begin
+            score_move[p] = |(hold_go & path_member[p]);
         end
     end
 
@@ -509,7 +556,7 @@ module tro_multipath_sched #(
         for (p = 0; p < PATHS; p = p + 1) begin
             if (!rst_n || !path_usable[p]) begin
                 score_reg[p] <= {SCORE_W{1'b0}};
-            end else if (choose_path[p] && path_open[p]) begin
+            end else if (score_move[p] && path_room[p]) begin
                 score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
             end
         end
@@ -521,16 +568,10 @@ module tro_multipath_sched #(
         for (b = 0; b < BUNDLES; b = b + 1) begin
             if (!rst_n) begin
                 hold_valid_reg[b] <= 1'b0;
-                hold_path_reg[b] <= {PATHS{1'b0}};
-            end else begin
-                if (hold_write[b]) begin
-                    hold_valid_reg[b] <= 1'b1;
-                end else if (hold_go[b] || bundle_init[b]) begin
-                    hold_valid_reg[b] <= 1'b0;
-                end
-                if (choose[b]) begin
-                    hold_path_reg[b] <= pick & bundle_paths[b];
-                end
+            end else if (hold_write[b]) begin
+                hold_valid_reg[b] <= 1'b1;
+            end else if (hold_go[b] || bundle_init[b]) begin
+                hold_valid_reg[b] <= 1'b0;
             end
             if (hold_write[b]) begin
                 hold_desc_reg[b] <= s_grant_desc;
@@ -540,13 +581,9 @@ module tro_multipath_sched #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            offer_lock_reg <= {BUNDLES{1'b0}};
             offer_mask_reg <= {BUNDLES{1'b1}};
-        end else begin
-            offer_lock_reg <= offer_select & {BUNDLES{offer_shown && !offer_taken}};
-            if (offer_taken) begin
-                offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
-            end
+        end else if (offer_taken) begin
+            offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
         end
     end
 
