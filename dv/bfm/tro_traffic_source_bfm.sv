@@ -38,10 +38,29 @@ module tro_traffic_source_bfm
   int remaining;
   int gap;
 
+  // Each source draws from a generator of its own, seeded from the run's seed
+  // and its source number, because a simulator may seed the processes of
+  // every instance alike and the sources would then repeat one another
+  int unsigned random_state;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = (32'h9e37_79b9 * (SOURCE + 1)) ^ (32'h85eb_ca6b * seed);
+    if (random_state == 0) random_state = 1;
+  end
+
+  function automatic int unsigned draw();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
   function automatic int pick_dest();
     int dest;
     if (dest_mask == 0) return 0;
-    do dest = int'($urandom % NODES); while (!dest_mask[dest]);
+    do dest = int'(draw() % NODES); while (!dest_mask[dest]);
     return dest;
   endfunction
 
@@ -56,9 +75,9 @@ module tro_traffic_source_bfm
   // a read request is one flit, a write request or a read response carries data
   task automatic start_transaction();
     tag.source = SOURCE;
-    tag.vc = ($urandom % 1000) < response_permille;
+    tag.vc = (draw() % 1000) < response_permille;
     tag.dest = pick_dest();
-    tag.count = tag.vc || $urandom_range(1) == 1 ? 1 + int'($urandom % size_limit) : 1;
+    tag.count = tag.vc || draw() % 2 == 1 ? 1 + int'(draw() % size_limit) : 1;
     tag.index = 0;
     tag.transaction = transactions;
     tag.serial = serial_of[tag.vc][tag.dest];
@@ -90,7 +109,7 @@ module tro_traffic_source_bfm
           tag.serial = serial_of[tag.vc][tag.dest];
           present();
         end else begin
-          gap = gap_max > 0 ? int'($urandom % (gap_max + 1)) : 0;
+          gap = gap_max > 0 ? int'(draw() % (gap_max + 1)) : 0;
         end
       end else if (!m_flit_valid) begin
         if (gap > 0) begin
