@@ -1,10 +1,12 @@
 `include "tro_defs.vh"
 
-// Test vectors, their algebraic decoding and metrics for one line, in two
+// Test vectors, their algebraic decoding and metrics for one line, in three
 // stages. Every candidate differs from Y only at the Lr least reliable
 // positions, its corrected position and position 63, so the work is done on
 // those slots: slot i < Lr is p_i, slot Lr is position 63 and slot Lr+1+t is
-// the corrected position of test vector t.
+// the corrected position of test vector t. The line's own values (magnitude,
+// hard and shortened) are needed from the second stage on, so they arrive one
+// cycle after the least reliable positions.
 module tro_sd_candidates (
     input  wire                                                clk,
 
@@ -17,6 +19,8 @@ module tro_sd_candidates (
     // Y of the line
     input  wire [                 `TRO_CODE_PARITY-1:0]        hard_syndrome,
     input  wire                                                hard_parity,
+
+    // One cycle after the inputs above
     input  wire [          `TRO_CODE_N*`TRO_CHANNEL_W-1:0]        magnitude,
     input  wire [                      `TRO_CODE_N-1:0]        hard,
     input  wire [                      `TRO_CODE_N-1:0]        shortened,
@@ -84,7 +88,11 @@ module tro_sd_candidates (
   localparam [N*SYN_W-1:0] SYNDROME_OF = single_syndromes(0);
   localparam [SYNDROMES*POS_W-1:0] POSITION_OF = position_table(0);
 
-  // Stage 1: syndromes of the test vectors, corrected positions and their R'
+  // Stage 1: syndromes of the test vectors, split into two one-hot halves
+  // so that the next stage decodes each position with a single AND
+  localparam HALF_SYN_W = SYN_W / 2;
+  localparam HALF_CODES = 1 << HALF_SYN_W;
+
   wire [LR-1:0] least_parity = {
     least_position[POS_W*3+:POS_W] == PARITY_POSITION,
     least_position[POS_W*2+:POS_W] == PARITY_POSITION,
@@ -92,24 +100,23 @@ module tro_sd_candidates (
     least_position[POS_W*0+:POS_W] == PARITY_POSITION
   };
 
-  reg  [ TV*POS_W-1:0] error_position_reg;
-  reg  [       TV-1:0] error_reg;
-  reg  [ TV*MAG_W-1:0] error_magnitude_reg;
-  reg  [       TV-1:0] error_hard_reg;
-  reg  [       TV-1:0] error_shortened_reg;
-  reg  [    TV*LR-1:0] error_at_least_reg;
-  reg  [LR*POS_W-1:0] least_position_reg;
-  reg  [LR*MAG_W-1:0] least_magnitude_reg;
-  reg  [       LR-1:0] least_hard_reg;
-  reg  [       LR-1:0] least_parity_reg;
-  reg                  hard_parity_reg;
-  reg  [    MAG_W-1:0] parity_magnitude_reg;
-  reg                  parity_hard_reg;
+  reg [TV*HALF_CODES-1:0] syndrome_low_reg;
+  reg [TV*HALF_CODES-1:0] syndrome_high_reg;
+  reg [TV*POS_W-1:0] error_position_1_reg;
+  reg [TV-1:0] error_1_reg;
+  reg [TV*LR-1:0] error_at_least_1_reg;
+  reg [TV-1:0] error_adds_1_reg;
+  reg [(LR+1)*TV-1:0] member_1_reg;
+  reg [LR*TV-1:0] least_adds_1_reg;
+  reg [LR*POS_W-1:0] least_position_1_reg;
+  reg [LR*MAG_W-1:0] least_magnitude_1_reg;
+  reg [LR-1:0] least_hard_1_reg;
 
   genvar vector;
-  genvar bit_position;
+  genvar code;
+  genvar rank;
   generate
-    for (vector = 0; vector < TV; vector = vector + 1) begin : g_vector
+    for (vector = 0; vector < TV; vector = vector + 1) begin : g_syndrome
       wire [SYN_W-1:0] syndrome =
           hard_syndrome ^
           (((vector >> 0) % 2) == 1 ? least_syndrome[SYN_W*0+:SYN_W] : {SYN_W{1'b0}}) ^
@@ -117,13 +124,79 @@ module tro_sd_candidates (
           (((vector >> 2) % 2) == 1 ? least_syndrome[SYN_W*2+:SYN_W] : {SYN_W{1'b0}}) ^
           (((vector >> 3) % 2) == 1 ? least_syndrome[SYN_W*3+:SYN_W] : {SYN_W{1'b0}});
       wire error = syndrome != 0;
+
+      // Test flips that count toward the overall parity
+      localparam [LR-1:0] FLIPS = vector;
+      wire flips_odd = ^(FLIPS & ~least_parity);
+      wire parity_differs = hard_parity ^ flips_odd ^ error;
+
+      wire [LR-1:0] at_least;
+      for (rank = 0; rank < LR; rank = rank + 1) begin : g_rank
+        localparam FLIPPED = ((vector >> rank) % 2) == 1;
+        wire least_member = least_parity[rank] ? parity_differs : (FLIPPED ^ at_least[rank]);
+
+        assign at_least[rank] = error && !least_parity[rank] &&
+            (syndrome == least_syndrome[SYN_W*rank+:SYN_W]);
+
+        always @(posedge clk) begin
+          member_1_reg[TV*rank+vector] <= least_member;
+          least_adds_1_reg[TV*rank+vector] <= least_member && !least_parity[rank];
+        end
+      end
+
+      for (code = 0; code < HALF_CODES; code = code + 1) begin : g_code
+        localparam [HALF_SYN_W-1:0] CODE = code;
+        always @(posedge clk) begin
+          syndrome_low_reg[HALF_CODES*vector+code] <= syndrome[0+:HALF_SYN_W] == CODE;
+          syndrome_high_reg[HALF_CODES*vector+code] <= syndrome[HALF_SYN_W+:HALF_SYN_W] == CODE;
+        end
+      end
+
+      // The corrected position adds a flip unless it undid a test flip
+      always @(posedge clk) begin
+        error_position_1_reg[POS_W*vector+:POS_W] <= POSITION_OF[POS_W*syndrome+:POS_W];
+        error_1_reg[vector] <= error;
+        error_at_least_1_reg[LR*vector+:LR] <= at_least;
+        error_adds_1_reg[vector] <= error && !(|at_least);
+        member_1_reg[TV*LR+vector] <= parity_differs;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    least_position_1_reg <= least_position;
+    least_magnitude_1_reg <= least_magnitude;
+    least_hard_1_reg <= least_hard;
+  end
+
+  // Stage 2: the corrected position's R', the corrected-position slots and
+  // the metric of the other flips
+  reg [TV*MAG_W-1:0] error_magnitude_2_reg;
+  reg [TV-1:0] error_hard_2_reg;
+  reg [TV-1:0] error_shortened_2_reg;
+  reg [TV-1:0] error_adds_2_reg;
+  reg [TV*POS_W-1:0] error_position_2_reg;
+  reg [TV-1:0] error_2_reg;
+  reg [LR*POS_W-1:0] least_position_2_reg;
+  reg [LR*MAG_W-1:0] least_magnitude_2_reg;
+  reg [LR-1:0] least_hard_2_reg;
+  reg [MAG_W-1:0] parity_magnitude_2_reg;
+  reg parity_hard_2_reg;
+  reg [SLOTS*TV-1:0] member_2_reg;
+  reg [TV*METRIC_W-1:0] flip_metric_2_reg;
+
+  genvar bit_position;
+  generate
+    for (vector = 0; vector < TV; vector = vector + 1) begin : g_vector
       wire [N-1:0] error_one_hot;
       wire [N*MAG_W-1:0] masked_magnitude;
 
       for (bit_position = 0; bit_position < N; bit_position = bit_position + 1) begin : g_position
         if (bit_position < HAMMING_N) begin : g_hamming
+          localparam [SYN_W-1:0] CODE = SYNDROME_OF[SYN_W*bit_position+:SYN_W];
           assign error_one_hot[bit_position] =
-              syndrome == SYNDROME_OF[SYN_W*bit_position+:SYN_W];
+              syndrome_low_reg[HALF_CODES*vector+CODE[0+:HALF_SYN_W]] &&
+              syndrome_high_reg[HALF_CODES*vector+CODE[HALF_SYN_W+:HALF_SYN_W]];
         end else begin : g_parity
           assign error_one_hot[bit_position] = 1'b0;
         end
@@ -140,40 +213,18 @@ module tro_sd_candidates (
         end
       end
 
-      genvar rank;
-      wire [LR-1:0] at_least;
-      for (rank = 0; rank < LR; rank = rank + 1) begin : g_rank
-        assign at_least[rank] = error && !least_parity[rank] &&
-            (syndrome == least_syndrome[SYN_W*rank+:SYN_W]);
-      end
-
       always @(posedge clk) begin
-        error_position_reg[POS_W*vector+:POS_W] <= POSITION_OF[POS_W*syndrome+:POS_W];
-        error_reg[vector] <= error;
-        error_magnitude_reg[MAG_W*vector+:MAG_W] <= error_magnitude;
-        error_hard_reg[vector] <= |(error_one_hot & hard);
-        error_shortened_reg[vector] <= |(error_one_hot & shortened);
-        error_at_least_reg[LR*vector+:LR] <= at_least;
+        error_magnitude_2_reg[MAG_W*vector+:MAG_W] <= error_magnitude;
+        error_hard_2_reg[vector] <= |(error_one_hot & hard);
+        error_shortened_2_reg[vector] <= |(error_one_hot & shortened);
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    least_position_reg   <= least_position;
-    least_magnitude_reg  <= least_magnitude;
-    least_hard_reg       <= least_hard;
-    least_parity_reg     <= least_parity;
-    hard_parity_reg      <= hard_parity;
-    parity_magnitude_reg <= magnitude[MAG_W*(N-1)+:MAG_W];
-    parity_hard_reg      <= hard[N-1];
-  end
-
-  // Stage 2: membership, metrics and survival
+  wire [MAG_W-1:0] parity_magnitude = magnitude[MAG_W*(N-1)+:MAG_W];
   reg [SLOTS*TV-1:0] member;
-  reg [TV*METRIC_W-1:0] score;
+  reg [TV*METRIC_W-1:0] flip_metric;
   reg [METRIC_W-1:0] metric;
-  reg flips_odd;
-  reg parity_differs;
   reg in_least;
   integer t;
   integer u;
@@ -181,70 +232,82 @@ module tro_sd_candidates (
 
   always @(*) begin
     member = {SLOTS * TV{1'b0}};
-    score = {TV * METRIC_W{1'b0}};
+    member[0+:(LR+1)*TV] = member_1_reg;
+    flip_metric = {TV * METRIC_W{1'b0}};
     for (t = 0; t < TV; t = t + 1) begin
-      flips_odd = 1'b0;
-      for (i = 0; i < LR; i = i + 1) begin
-        if (t[i] && !least_parity_reg[i]) begin
-          flips_odd = !flips_odd;
-        end
-      end
-      parity_differs = hard_parity_reg ^ flips_odd ^ error_reg[t];
-      member[TV*LR+t] = parity_differs;
-      metric = parity_differs ? {{(METRIC_W - MAG_W) {1'b0}}, parity_magnitude_reg} :
+      metric = member_1_reg[TV*LR+t] ? {{(METRIC_W - MAG_W) {1'b0}}, parity_magnitude} :
           {METRIC_W{1'b0}};
-
-      // Least reliable slots
       for (i = 0; i < LR; i = i + 1) begin
-        if (least_parity_reg[i]) begin
-          member[TV*i+t] = parity_differs;
-        end else begin
-          member[TV*i+t] = t[i] ^ error_at_least_reg[LR*t+i];
-          if (member[TV*i+t]) begin
-            metric = metric + {{(METRIC_W - MAG_W) {1'b0}}, least_magnitude_reg[MAG_W*i+:MAG_W]};
-          end
+        if (least_adds_1_reg[TV*i+t]) begin
+          metric = metric +
+              {{(METRIC_W - MAG_W) {1'b0}}, least_magnitude_1_reg[MAG_W*i+:MAG_W]};
         end
       end
-
-      // The corrected position adds a flip unless it undid a test flip
-      if (error_reg[t] && !(|error_at_least_reg[LR*t+:LR])) begin
-        metric = metric + {{(METRIC_W - MAG_W) {1'b0}}, error_magnitude_reg[MAG_W*t+:MAG_W]};
-      end
-      score[METRIC_W*t+:METRIC_W] = (error_reg[t] && error_shortened_reg[t]) ? NO_METRIC : metric;
+      flip_metric[METRIC_W*t+:METRIC_W] = metric;
 
       // Corrected-position slots
       for (u = 0; u < TV; u = u + 1) begin
         in_least = 1'b0;
         for (i = 0; i < LR; i = i + 1) begin
-          if (t[i] && error_at_least_reg[LR*u+i]) begin
+          if (t[i] && error_at_least_1_reg[LR*u+i]) begin
             in_least = 1'b1;
           end
         end
-        member[TV*(LR+1+u)+t] = error_reg[u] && (in_least ^ (error_reg[t] &&
-            error_position_reg[POS_W*t+:POS_W] == error_position_reg[POS_W*u+:POS_W]));
+        member[TV*(LR+1+u)+t] = error_1_reg[u] && (in_least ^ (error_1_reg[t] &&
+            error_position_1_reg[POS_W*t+:POS_W] == error_position_1_reg[POS_W*u+:POS_W]));
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    member_2_reg <= member;
+    flip_metric_2_reg <= flip_metric;
+    error_adds_2_reg <= error_adds_1_reg;
+    error_position_2_reg <= error_position_1_reg;
+    error_2_reg <= error_1_reg;
+    least_position_2_reg <= least_position_1_reg;
+    least_magnitude_2_reg <= least_magnitude_1_reg;
+    least_hard_2_reg <= least_hard_1_reg;
+    parity_magnitude_2_reg <= parity_magnitude;
+    parity_hard_2_reg <= hard[N-1];
+  end
+
+  // Stage 3: metrics and survival
+  reg [TV*METRIC_W-1:0] score;
+  reg [METRIC_W-1:0] total;
+  integer scored_vector;
+
+  always @(*) begin
+    for (scored_vector = 0; scored_vector < TV; scored_vector = scored_vector + 1) begin
+      total = flip_metric_2_reg[METRIC_W*scored_vector+:METRIC_W];
+      if (error_adds_2_reg[scored_vector]) begin
+        total = total + {{(METRIC_W - MAG_W) {1'b0}},
+            error_magnitude_2_reg[MAG_W*scored_vector+:MAG_W]};
+      end
+      score[METRIC_W*scored_vector+:METRIC_W] =
+          (error_2_reg[scored_vector] && error_shortened_2_reg[scored_vector]) ? NO_METRIC : total;
     end
   end
 
   integer slot;
   always @(posedge clk) begin
     scored <= score;
-    membership <= member;
+    membership <= member_2_reg;
     for (slot = 0; slot < LR; slot = slot + 1) begin
       slot_exists[slot] <= 1'b1;
-      slot_position[POS_W*slot+:POS_W] <= least_position_reg[POS_W*slot+:POS_W];
-      slot_hard[slot] <= least_hard_reg[slot];
-      slot_magnitude[MAG_W*slot+:MAG_W] <= least_magnitude_reg[MAG_W*slot+:MAG_W];
+      slot_position[POS_W*slot+:POS_W] <= least_position_2_reg[POS_W*slot+:POS_W];
+      slot_hard[slot] <= least_hard_2_reg[slot];
+      slot_magnitude[MAG_W*slot+:MAG_W] <= least_magnitude_2_reg[MAG_W*slot+:MAG_W];
     end
     slot_exists[LR] <= 1'b1;
     slot_position[POS_W*LR+:POS_W] <= PARITY_POSITION;
-    slot_hard[LR] <= parity_hard_reg;
-    slot_magnitude[MAG_W*LR+:MAG_W] <= parity_magnitude_reg;
+    slot_hard[LR] <= parity_hard_2_reg;
+    slot_magnitude[MAG_W*LR+:MAG_W] <= parity_magnitude_2_reg;
     for (slot = 0; slot < TV; slot = slot + 1) begin
-      slot_exists[LR+1+slot] <= error_reg[slot];
-      slot_position[POS_W*(LR+1+slot)+:POS_W] <= error_position_reg[POS_W*slot+:POS_W];
-      slot_hard[LR+1+slot] <= error_hard_reg[slot];
-      slot_magnitude[MAG_W*(LR+1+slot)+:MAG_W] <= error_magnitude_reg[MAG_W*slot+:MAG_W];
+      slot_exists[LR+1+slot] <= error_2_reg[slot];
+      slot_position[POS_W*(LR+1+slot)+:POS_W] <= error_position_2_reg[POS_W*slot+:POS_W];
+      slot_hard[LR+1+slot] <= error_hard_2_reg[slot];
+      slot_magnitude[MAG_W*(LR+1+slot)+:MAG_W] <= error_magnitude_2_reg[MAG_W*slot+:MAG_W];
     end
   end
 

@@ -32,9 +32,17 @@ module tro_sd_least_reliable (
   endgenerate
 
   // Level 1 and 2: 16 lists of four
+  localparam LIST_W = LR * ELEMENT_W;
+  localparam QUADS = 16;
+  localparam MERGED_LEVELS = 3;
+  localparam TREE_LISTS = 2 * QUADS - 2;
+
+  // Every registered list of the tree: the 16 quads, then the 8, 4 and 2
+  // lists of levels 3 to 5, so level l starts at list 2 * QUADS - (2 * QUADS >> l)
+  wire [TREE_LISTS*LIST_W-1:0] tree_next;
+  reg  [TREE_LISTS*LIST_W-1:0] tree_reg;
+
   wire [32*2*ELEMENT_W-1:0] pair;
-  wire [16*LR*ELEMENT_W-1:0] quad_next;
-  reg  [16*LR*ELEMENT_W-1:0] quad_reg;
   genvar index;
   generate
     for (index = 0; index < 32; index = index + 1) begin : g_pair
@@ -49,7 +57,7 @@ module tro_sd_least_reliable (
           .merged(pair[2*ELEMENT_W*index+:2*ELEMENT_W])
       );
     end
-    for (index = 0; index < 16; index = index + 1) begin : g_quad
+    for (index = 0; index < QUADS; index = index + 1) begin : g_quad
       tro_sd_lr_merge #(
           .A_LENGTH (2),
           .B_LENGTH (2),
@@ -58,79 +66,36 @@ module tro_sd_least_reliable (
       ) u_merge (
           .list_a(pair[2*ELEMENT_W*(2*index)+:2*ELEMENT_W]),
           .list_b(pair[2*ELEMENT_W*(2*index+1)+:2*ELEMENT_W]),
-          .merged(quad_next[LR*ELEMENT_W*index+:LR*ELEMENT_W])
+          .merged(tree_next[LIST_W*index+:LIST_W])
       );
     end
   endgenerate
 
-  always @(posedge clk) begin
-    quad_reg <= quad_next;
-  end
-
-  // Level 3
-  wire [8*LR*ELEMENT_W-1:0] eight_next;
-  reg  [8*LR*ELEMENT_W-1:0] eight_reg;
+  // Levels 3 to 5, one a stage
+  genvar level;
   generate
-    for (index = 0; index < 8; index = index + 1) begin : g_eight
-      tro_sd_lr_merge #(
-          .A_LENGTH (LR),
-          .B_LENGTH (LR),
-          .ELEMENT_W(ELEMENT_W),
-          .KEY_W    (KEY_W)
-      ) u_merge (
-          .list_a(quad_reg[LR*ELEMENT_W*(2*index)+:LR*ELEMENT_W]),
-          .list_b(quad_reg[LR*ELEMENT_W*(2*index+1)+:LR*ELEMENT_W]),
-          .merged(eight_next[LR*ELEMENT_W*index+:LR*ELEMENT_W])
-      );
+    for (level = 1; level <= MERGED_LEVELS; level = level + 1) begin : g_level
+      localparam IN_BASE = 2 * QUADS - ((2 * QUADS) >> (level - 1));
+      localparam OUT_BASE = 2 * QUADS - ((2 * QUADS) >> level);
+      localparam LISTS = QUADS >> level;
+
+      for (index = 0; index < LISTS; index = index + 1) begin : g_merge
+        tro_sd_lr_merge #(
+            .A_LENGTH (LR),
+            .B_LENGTH (LR),
+            .ELEMENT_W(ELEMENT_W),
+            .KEY_W    (KEY_W)
+        ) u_merge (
+            .list_a(tree_reg[LIST_W*(IN_BASE+2*index)+:LIST_W]),
+            .list_b(tree_reg[LIST_W*(IN_BASE+2*index+1)+:LIST_W]),
+            .merged(tree_next[LIST_W*(OUT_BASE+index)+:LIST_W])
+        );
+      end
     end
   endgenerate
 
   always @(posedge clk) begin
-    eight_reg <= eight_next;
-  end
-
-  // Level 4
-  wire [4*LR*ELEMENT_W-1:0] sixteen_next;
-  reg  [4*LR*ELEMENT_W-1:0] sixteen_reg;
-  generate
-    for (index = 0; index < 4; index = index + 1) begin : g_sixteen
-      tro_sd_lr_merge #(
-          .A_LENGTH (LR),
-          .B_LENGTH (LR),
-          .ELEMENT_W(ELEMENT_W),
-          .KEY_W    (KEY_W)
-      ) u_merge (
-          .list_a(eight_reg[LR*ELEMENT_W*(2*index)+:LR*ELEMENT_W]),
-          .list_b(eight_reg[LR*ELEMENT_W*(2*index+1)+:LR*ELEMENT_W]),
-          .merged(sixteen_next[LR*ELEMENT_W*index+:LR*ELEMENT_W])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    sixteen_reg <= sixteen_next;
-  end
-
-  // Level 5
-  wire [2*LR*ELEMENT_W-1:0] half_next;
-  reg  [2*LR*ELEMENT_W-1:0] half_reg;
-  generate
-    for (index = 0; index < 2; index = index + 1) begin : g_half
-      tro_sd_lr_merge #(
-          .A_LENGTH (LR),
-          .B_LENGTH (LR),
-          .ELEMENT_W(ELEMENT_W),
-          .KEY_W    (KEY_W)
-      ) u_merge (
-          .list_a(sixteen_reg[LR*ELEMENT_W*(2*index)+:LR*ELEMENT_W]),
-          .list_b(sixteen_reg[LR*ELEMENT_W*(2*index+1)+:LR*ELEMENT_W]),
-          .merged(half_next[LR*ELEMENT_W*index+:LR*ELEMENT_W])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    half_reg <= half_next;
+    tree_reg <= tree_next;
   end
 
   // Level 6, unregistered
@@ -140,8 +105,8 @@ module tro_sd_least_reliable (
       .ELEMENT_W(ELEMENT_W),
       .KEY_W    (KEY_W)
   ) u_final (
-      .list_a(half_reg[0+:LR*ELEMENT_W]),
-      .list_b(half_reg[LR*ELEMENT_W+:LR*ELEMENT_W]),
+      .list_a(tree_reg[LIST_W*(TREE_LISTS-2)+:LIST_W]),
+      .list_b(tree_reg[LIST_W*(TREE_LISTS-1)+:LIST_W]),
       .merged(least)
   );
 

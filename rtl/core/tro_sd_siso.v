@@ -39,9 +39,10 @@ module tro_sd_siso (
   localparam KEY_W = MAG_W + 1;
   localparam ELEMENT_W = 1 + POS_W + KEY_W;
   localparam LATENCY = 15;
-  localparam TAP_STAGE = 5;
-  localparam SLOT_STAGES = 5;
-  localparam HARD_STAGES = 8;
+  localparam LEAST_STAGE = 6;
+  localparam TAP_STAGE = 6;
+  localparam SLOT_STAGES = 4;
+  localparam HARD_STAGES = 7;
   localparam HAMMING_N = N - 1;
 
   // Syndrome of a single one at each position, zero at position 63
@@ -157,19 +158,37 @@ module tro_sd_siso (
     end
   end
 
-  reg [SYN_W-1:0] hard_syndrome_reg [2:TAP_STAGE+1];
-  reg [TAP_STAGE+1:2] hard_parity_reg;
+  reg [SYN_W-1:0] hard_syndrome_reg [2:LEAST_STAGE];
+  reg [LEAST_STAGE:2] hard_parity_reg;
 
   always @(posedge clk) begin
     hard_syndrome_reg[2] <= hard_syndrome;
     hard_parity_reg[2] <= ^hard_1_reg;
-    for (stage = 3; stage <= TAP_STAGE + 1; stage = stage + 1) begin
+    for (stage = 3; stage <= LEAST_STAGE; stage = stage + 1) begin
       hard_syndrome_reg[stage] <= hard_syndrome_reg[stage-1];
       hard_parity_reg[stage] <= hard_parity_reg[stage-1];
     end
   end
 
-  // Stage 5: least reliable positions with their syndromes, and the tap
+  // Stage 5: least reliable positions with their syndromes
+  reg [LR*POS_W-1:0] least_position_reg;
+  reg [LR*MAG_W-1:0] least_magnitude_reg;
+  reg [LR-1:0] least_hard_reg;
+  reg [LR*SYN_W-1:0] least_syndrome_reg;
+  integer rank;
+
+  always @(posedge clk) begin
+    for (rank = 0; rank < LR; rank = rank + 1) begin
+      least_position_reg[POS_W*rank+:POS_W] <= least[ELEMENT_W*rank+KEY_W+:POS_W];
+      least_magnitude_reg[MAG_W*rank+:MAG_W] <= least[ELEMENT_W*rank+:MAG_W];
+      least_hard_reg[rank] <= least[ELEMENT_W*rank+KEY_W+POS_W];
+      least_syndrome_reg[SYN_W*rank+:SYN_W] <=
+          SYNDROME_OF[SYN_W*least[ELEMENT_W*rank+KEY_W+:POS_W]+:SYN_W];
+    end
+  end
+
+  // Stage 6: the tap, a cycle after the least reliable positions, because the
+  // candidates need the line's own values from their second stage on
   wire [N*MAG_W-1:0] tap_magnitude;
   wire [N-1:0] tap_hard;
 
@@ -181,30 +200,18 @@ module tro_sd_siso (
       .hard     (tap_hard)
   );
 
-  reg [LR*POS_W-1:0] least_position_reg;
-  reg [LR*MAG_W-1:0] least_magnitude_reg;
-  reg [LR-1:0] least_hard_reg;
-  reg [LR*SYN_W-1:0] least_syndrome_reg;
-  reg [N*MAG_W-1:0] magnitude_6_reg;
+  reg [N*MAG_W-1:0] magnitude_7_reg;
   reg [N-1:0] hard_reg [TAP_STAGE+1:TAP_STAGE+HARD_STAGES+1];
-  integer rank;
 
   always @(posedge clk) begin
-    for (rank = 0; rank < LR; rank = rank + 1) begin
-      least_position_reg[POS_W*rank+:POS_W] <= least[ELEMENT_W*rank+KEY_W+:POS_W];
-      least_magnitude_reg[MAG_W*rank+:MAG_W] <= least[ELEMENT_W*rank+:MAG_W];
-      least_hard_reg[rank] <= least[ELEMENT_W*rank+KEY_W+POS_W];
-      least_syndrome_reg[SYN_W*rank+:SYN_W] <=
-          SYNDROME_OF[SYN_W*least[ELEMENT_W*rank+KEY_W+:POS_W]+:SYN_W];
-    end
-    magnitude_6_reg <= tap_magnitude;
+    magnitude_7_reg <= tap_magnitude;
     hard_reg[TAP_STAGE+1] <= tap_hard;
     for (stage = TAP_STAGE + 2; stage <= TAP_STAGE + HARD_STAGES + 1; stage = stage + 1) begin
       hard_reg[stage] <= hard_reg[stage-1];
     end
   end
 
-  // Stages 6 and 7: candidates
+  // Stages 6 to 8: candidates
   wire [TV*7-1:0] scored;
   wire [SLOTS-1:0] slot_exists;
   wire [SLOTS*POS_W-1:0] slot_position;
@@ -218,9 +225,9 @@ module tro_sd_siso (
       .least_magnitude(least_magnitude_reg),
       .least_hard     (least_hard_reg),
       .least_syndrome (least_syndrome_reg),
-      .hard_syndrome  (hard_syndrome_reg[TAP_STAGE+1]),
-      .hard_parity    (hard_parity_reg[TAP_STAGE+1]),
-      .magnitude      (magnitude_6_reg),
+      .hard_syndrome  (hard_syndrome_reg[LEAST_STAGE]),
+      .hard_parity    (hard_parity_reg[LEAST_STAGE]),
+      .magnitude      (magnitude_7_reg),
       .hard           (hard_reg[TAP_STAGE+1]),
       .shortened      (shortened_mask(line_reg[TAP_STAGE+1], columns_reg[TAP_STAGE+1])),
       .scored         (scored),
@@ -231,7 +238,7 @@ module tro_sd_siso (
       .membership     (membership)
   );
 
-  // Stages 8 to 12: decided word and concurrent distances
+  // Stages 9 to 12: decided word and concurrent distances
   wire none;
   wire [SLOTS-1:0] member_best;
   wire [SLOTS*6-1:0] concurrent;

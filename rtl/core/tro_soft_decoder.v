@@ -44,17 +44,22 @@ module tro_soft_decoder (
   localparam PHASE_W = 5;
   localparam HALF_W = 4;
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
+  // The clean decision reads the load's syndromes in the cycle that clears them
   localparam [PHASE_W-1:0] CLEAR_PHASE = 1;
+  localparam [PHASE_W-1:0] CLEAN_PHASE = 1;
   localparam [HALF_W-1:0] LAST_HALF = `TRO_HALF_ITERATIONS;
   localparam [BEAT_IDX_W-1:0] LAST_BEAT = {BEAT_IDX_W{1'b1}};
   localparam [31:0] ALPHA_TABLE = `TRO_SOFT_ALPHA_EIGHTHS;
   localparam [31:0] BETA_TABLE = `TRO_SOFT_BETA_EIGHTHS;
+  localparam [N-1:0] SHORTENED_BITS = {
+    {(N - K) {1'b0}}, {(K - `TRO_LAST_ROW_FRAME_COLS) {1'b1}}, {`TRO_LAST_ROW_FRAME_COLS{1'b0}}
+  };
 
   // The line read at group 0 comes back LATENCY cycles later, when it has
   // rotated to one group below the write group. TAP_GROUP is where it sits
   // at the SISO's tap stage.
   localparam LATENCY = 15;
-  localparam TAP_STAGE = 5;
+  localparam TAP_STAGE = 6;
   localparam GROUPS = N / UNITS;
   localparam WRITE_GROUP = (GROUPS - 1 - LATENCY + GROUPS) % GROUPS;
   localparam TAP_GROUP = (GROUPS - TAP_STAGE) % GROUPS;
@@ -117,7 +122,10 @@ module tro_soft_decoder (
   wire out_accept = m_out_ready && m_out_valid;
   wire decoding = state_reg == STATE_DECODE;
   wire half_end = decoding && (phase_reg == LAST_PHASE);
-  wire first_phase = decoding && (phase_reg == 0);
+  wire clean_phase = decoding && (phase_reg == CLEAN_PHASE);
+  // The syndromes are cleared on every cycle that waits for a first beat, so
+  // that the beat's accept stays off the clear of the 448 syndrome bits
+  wire load_idle = (state_reg == STATE_LOAD) && !loading_reg;
   wire clear_phase = decoding && (phase_reg == CLEAR_PHASE);
 
   // SISO units
@@ -132,10 +140,8 @@ module tro_soft_decoder (
   wire [UNITS*N-1:0] siso_decision;
 
   wire issue = decoding && !phase_reg[PHASE_W-1];
-  wire [2:0] alpha_index = half_reg[2:0] - 3'd2;
-  wire [2:0] beta_index = half_reg[2:0] - 3'd1;
-  wire [3:0] alpha = (half_reg < 2) ? 4'd0 : ALPHA_TABLE[4*alpha_index+:4];
-  wire [3:0] beta = BETA_TABLE[4*beta_index+:4];
+  reg [3:0] alpha_reg;
+  reg [3:0] beta_reg;
 
   genvar unit;
   generate
@@ -149,8 +155,8 @@ module tro_soft_decoder (
           .in_valid     (issue),
           .in_line      (line),
           .in_columns   (rotate_columns_reg),
-          .in_alpha     (alpha),
-          .in_beta      (beta),
+          .in_alpha     (alpha_reg),
+          .in_beta      (beta_reg),
           .in_channel   (read_channel[N*CH_W*unit+:N*CH_W]),
           .in_extrinsic (read_extrinsic[N*EX_W*unit+:N*EX_W]),
           .tap_channel  (tap_channel[N*CH_W*unit+:N*CH_W]),
@@ -163,6 +169,26 @@ module tro_soft_decoder (
       );
     end
   endgenerate
+
+  // The line reads take their orientation from a register of their own,
+  // which turns at the end of every half-iteration, a cycle ahead of the
+  // rotation. The first read of the next half-iteration then needs no logic
+  // on the select, which fans out to every read multiplexer. After the last
+  // half-iteration it turns too, but nothing is read then. The tap reads
+  // only in phases 6 to 21, so its select can follow a cycle later, which
+  // halves the load on each of the two.
+  reg read_columns_reg;
+  reg tap_columns_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_columns_reg <= 1'b0;
+      tap_columns_reg <= 1'b0;
+    end else begin
+      read_columns_reg <= rotate_columns_reg ^ half_end;
+      tap_columns_reg <= read_columns_reg;
+    end
+  end
 
   // Block storage
   wire [`TRO_FRAME_BEAT_W-1:0] frame_beat;
@@ -181,7 +207,8 @@ module tro_soft_decoder (
       .write_enable   (siso_valid[0] && !clean_reg),
       .write_extrinsic(siso_extrinsic),
       .write_decision (siso_decision),
-      .read_columns   (rotate_columns_reg),
+      .read_columns   (read_columns_reg),
+      .tap_columns    (tap_columns_reg),
       .read_channel   (read_channel),
       .read_extrinsic (read_extrinsic),
       .tap_channel    (tap_channel),
@@ -201,12 +228,14 @@ module tro_soft_decoder (
     for (row = 0; row < ROWS_PER_BEAT; row = row + 1) begin : g_check
       wire [5:0] load_line = {s_load_beat, row[2:0]};
       wire shortened_row = load_line == `TRO_LAST_INFO_ROW;
-      wire [N-1:0] shortened_mask = shortened_row ?
-          {{(N - K) {1'b0}}, {(K - `TRO_LAST_ROW_FRAME_COLS) {1'b1}},
-           {`TRO_LAST_ROW_FRAME_COLS{1'b0}}} : {N{1'b0}};
-      wire [N-1:0] load_word = s_load_data[N*row+:N] & ~shortened_mask;
+      wire [N-1:0] load_received = s_load_data[N*row+:N];
+      wire [N-1:0] load_word = load_received & ~(shortened_row ? SHORTENED_BITS : {N{1'b0}});
 
-      assign load_row_bad[row] = word_check(load_word) != 0;
+      // The check is linear, so the shortened bits are taken out after it,
+      // which keeps the beat number off the path through the check
+      wire [CHECK_W-1:0] shortened_check = shortened_row ?
+          word_check(load_received & SHORTENED_BITS) : {CHECK_W{1'b0}};
+      assign load_row_bad[row] = (word_check(load_received) ^ shortened_check) != 0;
 
       if (row < UNITS) begin : g_siso_line
         assign check_line[N*row+:N] = decoding ? siso_decision[N*row+:N] : load_word;
@@ -225,15 +254,46 @@ module tro_soft_decoder (
       .LINES(ROWS_PER_BEAT)
   ) u_cross_check (
       .clk       (clk),
-      .clear     (load_first || clear_phase),
+      .clear     (load_idle || clear_phase),
       .line      (check_line),
       .line_check(check_value),
       .all_zero  (cross_zero)
   );
 
-  wire line_bad_now = decoding ? |(siso_valid & siso_none) : (load_accept && |load_row_bad);
+  // A bad received row is noted a cycle late, to keep the row checks off the
+  // path from the load port. The clean decision waits for it in CLEAN_PHASE.
+  reg load_bad_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_bad_reg <= 1'b0;
+    end else begin
+      load_bad_reg <= load_accept && |load_row_bad;
+    end
+  end
+
+  wire line_bad_now = (decoding && |(siso_valid & siso_none)) || load_bad_reg;
   wire syndromes_zero = cross_zero && !line_bad_reg;
   wire block_done = clean_reg || syndromes_zero || (half_reg == LAST_HALF);
+
+  // Half-iteration of the next cycle, and its scale factors. Half-iteration
+  // h reads with alpha(h - 1) and writes with beta(h). Both are registered
+  // from the next half-iteration every cycle, to keep them off the SISO's
+  // first stage.
+  wire [HALF_W-1:0] half_next = load_last ? 4'd1 :
+      ((half_end && !block_done) ? half_reg + 1'b1 : half_reg);
+  wire [2:0] alpha_index = half_next[2:0] - 3'd2;
+  wire [2:0] beta_index = half_next[2:0] - 3'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alpha_reg <= 4'd0;
+      beta_reg <= 4'd0;
+    end else begin
+      alpha_reg <= (half_next < 2) ? 4'd0 : ALPHA_TABLE[4*alpha_index+:4];
+      beta_reg <= BETA_TABLE[4*beta_index+:4];
+    end
+  end
 
   // Control
   always @(posedge clk) begin
@@ -250,7 +310,8 @@ module tro_soft_decoder (
       ok_reg <= 1'b0;
       half_count_reg <= {HALF_W{1'b0}};
     end else begin
-      line_bad_reg <= ((load_first || clear_phase) ? 1'b0 : line_bad_reg) || line_bad_now;
+      half_reg <= half_next;
+      line_bad_reg <= ((load_idle || clear_phase) ? 1'b0 : line_bad_reg) || line_bad_now;
 
       case (state_reg)
         STATE_LOAD: begin
@@ -259,7 +320,6 @@ module tro_soft_decoder (
           end
           if (load_last) begin
             state_reg <= STATE_DECODE;
-            half_reg <= 4'd1;
             phase_reg <= {PHASE_W{1'b0}};
             rotate_rows_reg <= 1'b1;
             clean_reg <= 1'b0;
@@ -268,7 +328,7 @@ module tro_soft_decoder (
 
         STATE_DECODE: begin
           phase_reg <= phase_reg + 1'b1;
-          if (first_phase && (half_reg == 1)) begin
+          if (clean_phase && (half_reg == 1)) begin
             clean_reg <= syndromes_zero;
           end
           if (half_end) begin
@@ -280,7 +340,6 @@ module tro_soft_decoder (
               half_count_reg <= clean_reg ? {HALF_W{1'b0}} : half_reg;
               beat_reg <= {BEAT_IDX_W{1'b0}};
             end else begin
-              half_reg <= half_reg + 1'b1;
               rotate_rows_reg <= !rotate_rows_reg;
               rotate_columns_reg <= !rotate_columns_reg;
             end
