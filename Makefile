@@ -163,7 +163,7 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TASKS := prove cover
 FORMAL_TASKS_tro_flit_store := prove bounded deep cover
 formal_tasks = $(or $(FORMAL_TASKS_$(1)),$(FORMAL_TASKS))
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 2400
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(call formal_tasks,$(proof)),$(BUILD)/formal/$(proof)_$(task).result))
 
 formal_task = $(lastword $(subst _, ,$(1)))

@@ -5,6 +5,8 @@
 # in 15 minutes of abc pdr, so the prove task drops them. They are bounded
 # proofs only, from reset: the bounded task checks every property to depth 14,
 # and the deep task checks the watched outcome and the release bound to depth 24.
+# The deep task takes about 19 minutes, within the time limit that make formal
+# gives each task.
 [tasks]
 prove
 bounded
@@ -27,7 +29,7 @@ deep: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang tro_rr_arbiter.v tro_ram_sp.v tro_fs_banks.v tro_fs_count.v tro_fs_credit.v tro_fs_reorder.v tro_flit_store.v tro_flit_store_props.sv --top tro_flit_store_props --blackboxed-module tro_ram_sp
+read_slang tro_rr_arbiter.v tro_ram_sp.v tro_fs_banks.v tro_fs_count.v tro_fs_credit.v tro_fs_reorder.v tro_fs_sweep.v tro_flit_store.v tro_flit_store_props.sv --top tro_flit_store_props --blackboxed-module tro_ram_sp
 prep -top tro_flit_store_props
 # An index past the end of a vector reads X, which the proof lets take any value
 techmap -map +/techmap.v t:$shiftx
@@ -44,5 +46,6 @@ rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
+rtl/core/tro_fs_sweep.v
 rtl/core/tro_flit_store.v
 formal/tro_flit_store_props.sv

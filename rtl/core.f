@@ -22,3 +22,4 @@ rtl/core/tro_sd_cross_check.v
 rtl/core/tro_pm_link_state.v
 rtl/core/tro_pm_health.v
 rtl/core/tro_pm_park.v
+rtl/core/tro_fs_sweep.v

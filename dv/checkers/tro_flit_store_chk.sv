@@ -42,10 +42,19 @@ module tro_flit_store_chk #(
     input logic [1:0] write_start,
     input logic [1:0] candidate_valid_reg,
     input logic [2*ADDR_W-1:0] candidate_addr_reg,
+    input logic [SLOTS-1:0] candidate_hot_reg,
     input logic [17:0] read_slot,
     input logic release_drop,
     input logic release_step,
     input logic [BUNDLES*2*10-1:0] head_reg,
+    input logic [BUNDLES*2*10-1:0] ahead_reg,
+    input logic [BUNDLES*2*WINDOW-1:0] ahead_hot_reg,
+    input logic [BUNDLES*2-1:0] head_valid_reg,
+    input logic [BUNDLES*2*9-1:0] head_slot_reg,
+    input logic [BUNDLES*2*4-1:0] head_dest_reg,
+    input logic [BUNDLES*2*WINDOW-1:0] win_valid_reg,
+    input logic [BUNDLES*2*WINDOW*9-1:0] win_slot_reg,
+    input logic [BUNDLES*2*WINDOW*4-1:0] win_dest_reg,
     input logic [BUNDLES*2-1:0] release_choice,
     input logic release_init,
     input logic [1:0] release_init_bundle,
@@ -56,7 +65,12 @@ module tro_flit_store_chk #(
     input logic [8:0] release_discard_slot,
     input logic release_dropped,
     input logic sweep_go,
-    input logic [8:0] sweep_slot
+    input logic [8:0] sweep_slot,
+    input logic [SLOTS-1:0] sweep_hot_reg,
+    input logic commit_valid_reg,
+    input logic [16:0] commit_desc_reg,
+    input logic [WINDOW-1:0] commit_hot_reg,
+    input logic [BUNDLES-1:0] credit_init_reg
 );
 
   localparam int STREAMS = BUNDLES * 2;
@@ -165,6 +179,12 @@ module tro_flit_store_chk #(
     assert property (@(posedge clk) rst_n && candidate_valid_reg[group] |->
         state_reg[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
     else $error("tro_flit_store: free-slot candidate of group %0d is owned", group);
+
+    a_candidate_hot :
+    assert property (@(posedge clk) rst_n |->
+        candidate_hot_reg[group*(SLOTS/2)+:SLOTS/2] == (candidate_valid_reg[group] ?
+        (SLOTS/2)'(1) << candidate_addr_reg[group*ADDR_W+:ADDR_W] : '0))
+    else $error("tro_flit_store: one-hot candidate of group %0d differs from its address", group);
   end
 
   // Release in BSN order per bundle and VC
@@ -189,6 +209,27 @@ module tro_flit_store_chk #(
     assert property (@(posedge clk) rst_n |-> head_reg[stream*10+:10] == expect_head[stream])
     else $error("tro_flit_store: stream %0d head %0d, releases give %0d", stream,
                 head_reg[stream*10+:10], expect_head[stream]);
+
+    // The head copies match the window entry at the head, and the lookahead
+    // index is one past the head
+    a_head_copy :
+    assert property (@(posedge clk) rst_n |->
+        (head_valid_reg[stream] == win_valid_reg[stream*WINDOW+
+                                                  int'(head_reg[stream*10+:10]) % WINDOW]) &&
+        (!head_valid_reg[stream] ||
+         ((head_slot_reg[stream*9+:9] ==
+           win_slot_reg[(stream*WINDOW+int'(head_reg[stream*10+:10])%WINDOW)*9+:9]) &&
+          (head_dest_reg[stream*4+:4] ==
+           win_dest_reg[(stream*WINDOW+int'(head_reg[stream*10+:10])%WINDOW)*4+:4]))))
+    else $error("tro_flit_store: stream %0d head copy differs from its window entry", stream);
+
+    a_ahead :
+    assert property (@(posedge clk) rst_n |->
+        (ahead_reg[stream*10+:10] == head_reg[stream*10+:10] + 10'd1) &&
+        (ahead_hot_reg[stream*WINDOW+:WINDOW] ==
+         WINDOW'(1) << (int'(ahead_reg[stream*10+:10]) % WINDOW)))
+    else $error("tro_flit_store: stream %0d lookahead %0d, head %0d", stream,
+                ahead_reg[stream*10+:10], head_reg[stream*10+:10]);
 
     a_credit_cap :
     assert property (@(posedge clk) rst_n |-> int'(outstanding_reg[stream*10+:10]) <= WINDOW)
@@ -239,6 +280,34 @@ module tro_flit_store_chk #(
     else $error("tro_flit_store: stream %0d passed over by %0d shared credits", stream,
                 credit_passed[stream]);
   end
+
+  a_sweep_hot :
+  assert property (@(posedge clk) rst_n |->
+      sweep_hot_reg == (sweep_go ? SLOTS'(1) << sweep_slot : '0))
+  else $error("tro_flit_store: one-hot sweep slot differs from slot %0d", sweep_slot);
+
+  // The credit unit's copy of the initialization pulse
+  a_credit_init :
+  assert property (@(posedge clk) rst_n |->
+      credit_init_reg == (release_init ? BUNDLES'(1) << release_init_bundle : '0))
+  else $error("tro_flit_store: credit unit's initialization differs from the pulse");
+
+  // The commit's one-hot window entry matches its BSN
+  a_commit_hot :
+  assert property (@(posedge clk) rst_n && commit_valid_reg |->
+      commit_hot_reg == WINDOW'(1) << (int'(commit_desc_reg[12:3]) % WINDOW))
+  else $error("tro_flit_store: one-hot window entry differs from BSN %0d", commit_desc_reg[12:3]);
+
+  // A read start is marked in the slot table a cycle after its grant, so no
+  // pulse may discard the slot in that cycle
+  a_pulse_after_read :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
+  else $error("tro_flit_store: initialization or timeout pulse right after a read start");
+
+  // The slot the sweep frees is a discarded one
+  a_sweep_discarded :
+  assert property (@(posedge clk) rst_n && sweep_go |-> state_reg[sweep_slot*3+:3] == SlotDiscarded)
+  else $error("tro_flit_store: sweep frees slot %0d that is not discarded", sweep_slot);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !(|s_wr_grant) && !(|s_rd_grant) &&
@@ -624,10 +693,19 @@ bind tro_flit_store tro_flit_store_chk #(
     .write_start        (candidate_taken),
     .candidate_valid_reg(candidate_valid_reg),
     .candidate_addr_reg (candidate_addr_reg),
+    .candidate_hot_reg  (candidate_hot_reg),
     .read_slot          (read_slot),
     .release_drop       (pulse_go),
     .release_step       (u_reorder.step),
     .head_reg           (u_reorder.head_reg),
+    .ahead_reg          (u_reorder.ahead_reg),
+    .ahead_hot_reg      (u_reorder.ahead_hot_reg),
+    .head_valid_reg     (u_reorder.head_valid_reg),
+    .head_slot_reg      (u_reorder.head_slot_reg),
+    .head_dest_reg      (u_reorder.head_dest_reg),
+    .win_valid_reg      (u_reorder.win_valid_reg),
+    .win_slot_reg       (u_reorder.win_slot_reg),
+    .win_dest_reg       (u_reorder.win_dest_reg),
     .release_choice     (u_reorder.choice),
     .release_init       (pulse_go && pulse_init),
     .release_init_bundle(pulse_bundle),
@@ -638,5 +716,10 @@ bind tro_flit_store tro_flit_store_chk #(
     .release_discard_slot(u_reorder.release_discard_slot),
     .release_dropped    (u_reorder.drop),
     .sweep_go           (sweep_go),
-    .sweep_slot         (sweep_slot)
+    .sweep_slot         (sweep_slot),
+    .sweep_hot_reg      (sweep_hot),
+    .commit_valid_reg   (commit_valid_reg),
+    .commit_desc_reg    (commit_desc_reg),
+    .commit_hot_reg     (commit_hot_reg),
+    .credit_init_reg    (credit_init_reg)
 );

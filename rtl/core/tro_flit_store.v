@@ -76,7 +76,6 @@ module tro_flit_store #(
   localparam AGENT_W = 4;
   localparam SLOT_W = `TRO_SLOT_ID_W;
   localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
-  localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
   localparam RET_W = 3;
   localparam BUSY_W = 3;
   localparam [BUSY_W-1:0] READ_GAP = `TRO_STORE_BEATS - 1;
@@ -105,9 +104,11 @@ module tro_flit_store #(
   integer bundle_index;
   integer stream_index;
 
-  // Free slot candidate per group
+  // Free slot candidate per group, also kept one-hot so the search can skip
+  // it and the slot table can mark it without comparing addresses
   reg [GROUPS-1:0] candidate_valid_reg;
   reg [GROUPS*ADDR_W-1:0] candidate_addr_reg;
+  reg [GROUPS*GROUP_SLOTS-1:0] candidate_hot_reg;
   reg [GROUPS*GROUP_SLOTS-1:0] free_bits;
   wire [GROUPS*GROUP_SLOTS-1:0] free_first;
   reg [GROUPS*ADDR_W-1:0] free_first_addr;
@@ -118,8 +119,7 @@ module tro_flit_store #(
       for (slot_index = 0; slot_index < GROUP_SLOTS; slot_index = slot_index + 1) begin
         free_bits[group_index*GROUP_SLOTS+slot_index] =
             (state_reg[(slot_index*GROUPS+group_index)*STATE_W+:STATE_W] == SLOT_FREE) &&
-            !(candidate_valid_reg[group_index] &&
-              (candidate_addr_reg[group_index*ADDR_W+:ADDR_W] == slot_index[ADDR_W-1:0]));
+            !candidate_hot_reg[group_index*GROUP_SLOTS+slot_index];
       end
     end
   end
@@ -148,12 +148,15 @@ module tro_flit_store #(
     if (!rst_n) begin
       candidate_valid_reg <= {GROUPS{1'b0}};
       candidate_addr_reg  <= {(GROUPS * ADDR_W) {1'b0}};
+      candidate_hot_reg   <= {(GROUPS * GROUP_SLOTS) {1'b0}};
     end else begin
       for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
         if (!candidate_valid_reg[group_index] || candidate_taken[group_index]) begin
           candidate_valid_reg[group_index] <= |free_bits[group_index*GROUP_SLOTS+:GROUP_SLOTS];
           candidate_addr_reg[group_index*ADDR_W+:ADDR_W] <=
               free_first_addr[group_index*ADDR_W+:ADDR_W];
+          candidate_hot_reg[group_index*GROUP_SLOTS+:GROUP_SLOTS] <=
+              free_first[group_index*GROUP_SLOTS+:GROUP_SLOTS];
         end
       end
     end
@@ -217,38 +220,77 @@ module tro_flit_store #(
   assign s_wr_grant = wr_grant_reg;
   assign s_wr_slot  = wr_slot_reg;
 
-  // Initialization and timeout pulses, taken one bundle at a time
+  // Initialization and timeout pulses, taken one bundle at a time. The next
+  // pulse is chosen from the next pending bits and registered, so the slot
+  // table sees the pulse's bundle straight from flops.
   reg [BUNDLES-1:0] pending_init_reg;
   reg [BUNDLES-1:0] pending_flush_reg;
+  reg pending_reg;
+  reg pulse_go_reg;
+  reg pulse_init_reg;
+  reg [BUNDLE_W-1:0] pulse_bundle_reg;
+  reg [BUNDLES-1:0] credit_init_reg;
   reg commit_valid_reg;
-  reg [BUNDLE_W-1:0] pulse_bundle;
-  reg pulse_init;
+  wire commit_go;
+  reg [GROUPS-1:0] read_go;
+  reg [BUNDLES-1:0] pending_init_next;
+  reg [BUNDLES-1:0] pending_flush_next;
+  reg pulse_init_next;
+  reg [BUNDLE_W-1:0] pulse_bundle_next;
 
-  wire pending = (|pending_init_reg) || (|pending_flush_reg);
-  wire pulse_go = pending && !commit_valid_reg;
+  // A pulse goes in a cycle without a commit being classified and without a
+  // read start being marked in the slot table. The commit and read arbiters
+  // stop while a pulse is pending, so that cycle is known one cycle ahead and
+  // pulse_go comes from a flop.
+  wire pending = pending_reg;
+  wire pulse_go = pulse_go_reg;
+  wire pulse_init = pulse_init_reg;
+  wire [BUNDLE_W-1:0] pulse_bundle = pulse_bundle_reg;
 
   always @(*) begin
-    pulse_bundle = {BUNDLE_W{1'b0}};
-    pulse_init   = |pending_init_reg;
+    for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
+      pending_init_next[bundle_index] = bundle_init[bundle_index] ||
+          (pending_init_reg[bundle_index] &&
+           !(pulse_go && pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
+      pending_flush_next[bundle_index] = bundle_flush[bundle_index] ||
+          (pending_flush_reg[bundle_index] &&
+           !(pulse_go && !pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
+    end
+
+    pulse_bundle_next = {BUNDLE_W{1'b0}};
+    pulse_init_next   = |pending_init_next;
     for (bundle_index = BUNDLES - 1; bundle_index >= 0; bundle_index = bundle_index - 1) begin
-      if (pulse_init ? pending_init_reg[bundle_index] : pending_flush_reg[bundle_index]) begin
-        pulse_bundle = bundle_index[BUNDLE_W-1:0];
+      if (pulse_init_next ? pending_init_next[bundle_index] : pending_flush_next[bundle_index]) begin
+        pulse_bundle_next = bundle_index[BUNDLE_W-1:0];
       end
     end
   end
 
+  wire pulse_go_next = ((|pending_init_next) || (|pending_flush_next)) && !commit_go &&
+      !(|read_go);
+
+  // The credit unit takes the initialization from flops of its own, one per
+  // bundle, because pulse_go and pulse_bundle also drive every slot of the
+  // table
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_init_reg  <= {BUNDLES{1'b0}};
       pending_flush_reg <= {BUNDLES{1'b0}};
+      pending_reg       <= 1'b0;
+      pulse_go_reg      <= 1'b0;
+      pulse_init_reg    <= 1'b0;
+      pulse_bundle_reg  <= {BUNDLE_W{1'b0}};
+      credit_init_reg   <= {BUNDLES{1'b0}};
     end else begin
+      pending_init_reg  <= pending_init_next;
+      pending_flush_reg <= pending_flush_next;
+      pending_reg       <= (|pending_init_next) || (|pending_flush_next);
+      pulse_go_reg      <= pulse_go_next;
+      pulse_init_reg    <= pulse_init_next;
+      pulse_bundle_reg  <= pulse_bundle_next;
       for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
-        pending_init_reg[bundle_index] <= bundle_init[bundle_index] ||
-            (pending_init_reg[bundle_index] &&
-             !(pulse_go && pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
-        pending_flush_reg[bundle_index] <= bundle_flush[bundle_index] ||
-            (pending_flush_reg[bundle_index] &&
-             !(pulse_go && !pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
+        credit_init_reg[bundle_index] <= pulse_go_next && pulse_init_next &&
+            (pulse_bundle_next == bundle_index[BUNDLE_W-1:0]);
       end
     end
   end
@@ -258,7 +300,6 @@ module tro_flit_store #(
   reg [PATHS*BUSY_W-1:0] busy_reg;
   reg [GROUPS*PATHS-1:0] read_request;
   wire [GROUPS*PATHS-1:0] read_choice;
-  reg [GROUPS-1:0] read_go;
   reg [GROUPS*AGENT_W-1:0] read_agent;
   reg [GROUPS*SLOT_W-1:0] read_slot;
 
@@ -291,7 +332,7 @@ module tro_flit_store #(
     read_agent = {(GROUPS * AGENT_W) {1'b0}};
     read_slot  = {(GROUPS * SLOT_W) {1'b0}};
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      read_go[group_index] = (|read_request[group_index*PATHS+:PATHS]) && !pulse_go &&
+      read_go[group_index] = (|read_request[group_index*PATHS+:PATHS]) && !pending &&
           !(write_go && (write_group == group_index[0]));
       for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
         if (read_choice[group_index*PATHS+path_index]) begin
@@ -383,13 +424,14 @@ module tro_flit_store #(
   reg commit_keep_reg;
   reg [SLOT_W-1:0] commit_slot_reg;
   reg [`TRO_COMMIT_W-1:0] commit_desc_reg;
+  reg [WINDOW-1:0] commit_hot_reg;
   reg [SLOT_W-1:0] commit_slot;
   reg [`TRO_COMMIT_W-1:0] commit_desc;
   reg commit_keep;
 
   wire [WRITERS-1:0] commit_request = s_commit_valid & ~commit_done_reg & {WRITERS{!pending}};
   wire [WRITERS-1:0] commit_choice;
-  wire commit_go = |commit_request;
+  assign commit_go = |commit_request;
 
   tro_rr_arbiter #(
       .N(WRITERS)
@@ -414,6 +456,13 @@ module tro_flit_store #(
     end
   end
 
+  // Window entry of the commit, one-hot, so classification reads its entry
+  // with an AND-OR instead of a 2048-way select
+  localparam [`TRO_BSN_W-1:0] WINDOW_MASK = WINDOW - 1;
+
+  wire [`TRO_BSN_W-1:0] commit_index = commit_desc[`TRO_COMMIT_BSN] & WINDOW_MASK;
+  wire [WINDOW-1:0] commit_hot = {{(WINDOW - 1) {1'b0}}, 1'b1} << commit_index;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_reg <= 1'b0;
@@ -421,6 +470,7 @@ module tro_flit_store #(
       commit_keep_reg  <= 1'b0;
       commit_slot_reg  <= {SLOT_W{1'b0}};
       commit_desc_reg  <= {`TRO_COMMIT_W{1'b0}};
+      commit_hot_reg   <= {WINDOW{1'b0}};
     end else begin
       commit_valid_reg <= commit_go;
       commit_done_reg  <= commit_choice & {WRITERS{commit_go}};
@@ -428,6 +478,7 @@ module tro_flit_store #(
         commit_keep_reg <= commit_keep;
         commit_slot_reg <= commit_slot;
         commit_desc_reg <= commit_desc;
+        commit_hot_reg  <= commit_hot;
       end
     end
   end
@@ -446,7 +497,6 @@ module tro_flit_store #(
 
   tro_fs_reorder #(
       .BUNDLES(BUNDLES),
-      .SLOTS  (SLOTS),
       .WINDOW (WINDOW)
   ) u_reorder (
       .clk                   (clk),
@@ -457,6 +507,7 @@ module tro_flit_store #(
       .commit_keep           (commit_keep_reg),
       .commit_slot           (commit_slot_reg),
       .commit_desc           (commit_desc_reg),
+      .commit_hot            (commit_hot_reg),
       .commit_outcome        (s_commit_outcome),
       .commit_stored         (commit_stored),
       .init_valid            (pulse_go && pulse_init),
@@ -479,9 +530,11 @@ module tro_flit_store #(
       .ev_unrouted           (ev_unrouted)
   );
 
-  // Discarded slots are freed one a cycle, lowest first
-  reg [ SLOTS-1:0] discarded_bits;
-  reg [SLOT_W-1:0] sweep_slot;
+  // Sweep of discarded slots
+  reg [SLOTS-1:0] discarded_bits;
+  wire sweep_go;
+  wire [SLOT_W-1:0] sweep_slot;
+  wire [SLOTS-1:0] sweep_hot;
 
   always @(*) begin
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
@@ -489,18 +542,29 @@ module tro_flit_store #(
     end
   end
 
-  wire [SLOTS-1:0] sweep_first = discarded_bits & (~discarded_bits + 1'b1);
-  wire sweep_go = |discarded_bits;
+  tro_fs_sweep #(
+      .BUNDLES(BUNDLES),
+      .SLOTS  (SLOTS)
+  ) u_sweep (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .discarded         (discarded_bits),
+      .out_bundle        (out_bundle_reg),
+      .init_kind         (init_kind_reg),
+      .sweep_go          (sweep_go),
+      .sweep_slot        (sweep_slot),
+      .sweep_hot         (sweep_hot),
+      .ev_timeout_discard(ev_timeout_discard),
+      .ev_init_discard   (ev_init_discard)
+  );
 
-  always @(*) begin
-    sweep_slot = {SLOT_W{1'b0}};
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      if (sweep_first[slot_index]) sweep_slot = sweep_slot | slot_index[SLOT_W-1:0];
-    end
-  end
-
-  // Slots whose last word is read this cycle
+  // Slots whose last word is read this cycle, and slots whose read was
+  // granted in the last cycle. A read start is marked in the slot table from
+  // the start registers, a cycle after the grant, to keep the readers'
+  // request ports out of the table's update logic.
   wire [GROUPS*SLOT_W-1:0] read_last_slot;
+  wire [GROUPS*SLOT_W-1:0] read_start_slot;
+  wire [GROUPS-1:0] read_started = start_valid_reg & ~start_write_reg;
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_read_last_slot
@@ -508,9 +572,15 @@ module tro_flit_store #(
         assign read_last_slot[group*SLOT_W+:SLOT_W] = {
           {(SLOT_W - ADDR_W - 1) {1'b0}}, read_last_addr[group*ADDR_W+:ADDR_W], group[0]
         };
+        assign read_start_slot[group*SLOT_W+:SLOT_W] = {
+          {(SLOT_W - ADDR_W - 1) {1'b0}}, start_addr_reg[group*ADDR_W+:ADDR_W], group[0]
+        };
       end else begin : g_full
         assign read_last_slot[group*SLOT_W+:SLOT_W] = {
           read_last_addr[group*ADDR_W+:ADDR_W], group[0]
+        };
+        assign read_start_slot[group*SLOT_W+:SLOT_W] = {
+          start_addr_reg[group*ADDR_W+:ADDR_W], group[0]
         };
       end
     end
@@ -527,7 +597,8 @@ module tro_flit_store #(
       init_kind_reg <= {SLOTS{1'b0}};
     end else begin
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-        if (write_go && (write_slot == slot_index[SLOT_W-1:0])) begin
+        if (candidate_taken[slot_index%GROUPS] &&
+            candidate_hot_reg[(slot_index%GROUPS)*GROUP_SLOTS+slot_index/GROUPS]) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_WRITING;
         end
 
@@ -552,8 +623,9 @@ module tro_flit_store #(
         end
 
         for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-          if (read_go[group_index] && (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
-              (read_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
+          if (read_started[group_index] &&
+              (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
+              (read_start_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
             state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_READING;
           end
           if (read_last[group_index] && (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_READING) &&
@@ -562,7 +634,7 @@ module tro_flit_store #(
           end
         end
 
-        if (sweep_go && (sweep_slot == slot_index[SLOT_W-1:0])) begin
+        if (sweep_hot[slot_index]) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
         end
 
@@ -648,30 +720,10 @@ module tro_flit_store #(
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_reserve (cfg_reserve),
-      .init_valid  (pulse_go && pulse_init),
-      .init_bundle (pulse_bundle),
+      .init_bundles(credit_init_reg),
       .return_count(return_count),
       .orphan_count(orphan_count),
       .credit_count(credit_count)
   );
-
-  // Discard counts of initializations and timeouts
-  reg [BUNDLES*AMOUNT_W-1:0] init_amount;
-  reg [BUNDLES*AMOUNT_W-1:0] timeout_amount;
-
-  always @(*) begin
-    init_amount = {(BUNDLES * AMOUNT_W) {1'b0}};
-    timeout_amount = {(BUNDLES * AMOUNT_W) {1'b0}};
-    for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
-      if (sweep_go &&
-          (out_bundle_reg[sweep_slot*BUNDLE_W+:BUNDLE_W] == bundle_index[BUNDLE_W-1:0])) begin
-        init_amount[bundle_index*AMOUNT_W] = init_kind_reg[sweep_slot];
-        timeout_amount[bundle_index*AMOUNT_W] = !init_kind_reg[sweep_slot];
-      end
-    end
-  end
-
-  assign ev_init_discard = init_amount;
-  assign ev_timeout_discard = timeout_amount;
 
 endmodule

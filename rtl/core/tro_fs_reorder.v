@@ -3,11 +3,13 @@
 // Reorder windows of the flit store and the in-order release to the switch.
 // Each bundle and VC keeps a window of slot numbers indexed by the low BSN
 // bits, classifies every commit against its head and releases its head flit
-// once stored. A commit that lands on the head goes straight into the
-// release register, so it is offered to the switch in the next cycle.
+// once stored. A copy of the head entry sits in flops next to each window,
+// and the entry one past the head is looked up in advance, so a step loads
+// the next head without a window read in its path. A commit that lands on
+// the head goes straight into the release register, so it is offered to the
+// switch in the next cycle.
 module tro_fs_reorder #(
     parameter BUNDLES = `TRO_BUNDLES,
-    parameter SLOTS   = `TRO_STORE_SLOTS,
     parameter WINDOW  = `TRO_BSN_WINDOW
 ) (
     input wire clk,
@@ -22,6 +24,7 @@ module tro_fs_reorder #(
     input  wire                      commit_keep,
     input  wire [`TRO_SLOT_ID_W-1:0] commit_slot,
     input  wire [ `TRO_COMMIT_W-1:0] commit_desc,
+    input  wire [        WINDOW-1:0] commit_hot,
     output wire [`TRO_OUTCOME_W-1:0] commit_outcome,
     output wire                      commit_stored,
 
@@ -64,7 +67,6 @@ module tro_fs_reorder #(
   localparam VCS = `TRO_VCS;
   localparam STREAMS = BUNDLES * VCS;
   localparam STREAM_W = (STREAMS > 1) ? clog2(STREAMS) : 1;
-  localparam WIN_W = (WINDOW > 1) ? clog2(WINDOW) : 1;
   localparam SLOT_W = `TRO_SLOT_ID_W;
   localparam BSN_W = `TRO_BSN_W;
   localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
@@ -76,8 +78,15 @@ module tro_fs_reorder #(
   // Window state
   reg  [       STREAMS*WINDOW-1:0] win_valid_reg;
   reg  [STREAMS*WINDOW*SLOT_W-1:0] win_slot_reg;
+  reg  [STREAMS*WINDOW*NODE_W-1:0] win_dest_reg;
   reg  [        STREAMS*BSN_W-1:0] head_reg;
-  reg  [         SLOTS*NODE_W-1:0] slot_dest_reg;
+  reg  [        STREAMS*BSN_W-1:0] ahead_reg;
+  reg  [       STREAMS*WINDOW-1:0] ahead_hot_reg;
+
+  // Copies of the window entry at each head
+  reg  [              STREAMS-1:0] head_valid_reg;
+  reg  [       STREAMS*SLOT_W-1:0] head_slot_reg;
+  reg  [       STREAMS*NODE_W-1:0] head_dest_reg;
 
   // Commit fields
   wire [             BUNDLE_W-1:0] commit_bundle = commit_desc[`TRO_COMMIT_BUNDLE];
@@ -85,7 +94,7 @@ module tro_fs_reorder #(
   wire [                BSN_W-1:0] commit_bsn = commit_desc[`TRO_COMMIT_BSN];
   wire [               NODE_W-1:0] commit_dest = commit_desc[`TRO_COMMIT_DEST];
   wire [             STREAM_W-1:0] commit_stream;
-  wire [                WIN_W-1:0] commit_index = commit_bsn[WIN_W-1:0];
+  wire [              STREAMS-1:0] commit_stream_hot;
 
   generate
     if (STREAMS > 2) begin : g_stream_wide
@@ -100,10 +109,10 @@ module tro_fs_reorder #(
   wire [BSN_W-1:0] distance = commit_bsn - commit_head;
   wire in_window = distance < WINDOW_SIZE;
   wire old_duplicate = distance[BSN_W-1];
-  wire entry_full = win_valid_reg[commit_stream*WINDOW+commit_index];
+  wire [STREAMS-1:0] entry_hit;
+  wire entry_full = |(entry_hit & commit_stream_hot);
   wire classify = commit_valid && commit_keep;
   wire stored = classify && in_window && !entry_full;
-  wire at_head = stored && (distance == {BSN_W{1'b0}});
 
   reg [`TRO_OUTCOME_W-1:0] outcome;
 
@@ -120,25 +129,94 @@ module tro_fs_reorder #(
   assign commit_outcome = classify ? outcome : `TRO_OUTCOME_STORED;
   assign commit_stored  = stored;
 
-  // Head entries
-  reg [STREAMS-1:0] candidate;
-  reg [STREAMS*SLOT_W-1:0] head_slot;
+  // Route table, registered because every stream looks its head up in it
+  // in the cycle of the release choice
+  reg [`TRO_NODES*ROUTE_W-1:0] route_reg;
 
-  integer stream_index;
-
-  always @(*) begin
-    for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
-      candidate[stream_index] = win_valid_reg[stream_index*WINDOW+
-          {{(32 - WIN_W) {1'b0}}, head_reg[stream_index*BSN_W+:WIN_W]}] ||
-          (at_head && (commit_stream == stream_index[STREAM_W-1:0]));
-      head_slot[stream_index*SLOT_W+:SLOT_W] = win_slot_reg[(stream_index*WINDOW+
-          {{(32 - WIN_W) {1'b0}}, head_reg[stream_index*BSN_W+:WIN_W]})*SLOT_W+:SLOT_W];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      route_reg <= {(`TRO_NODES * ROUTE_W) {1'b0}};
+    end else begin
+      route_reg <= cfg_route;
     end
   end
 
+  // Commit route
+  wire [ROUTE_W-1:0] commit_route = route_reg[commit_dest*ROUTE_W+:ROUTE_W];
+  wire [BUNDLE_W-1:0] commit_out_bundle = commit_route[BUNDLE_W-1:0];
+  wire commit_route_ok = commit_route[BUNDLE_W] &&
+      ({1'b0, commit_out_bundle} < BUNDLES[BUNDLE_W:0]) && bundle_usable[commit_out_bundle];
+
+  // Offer of each stream. Every head is compared with the commit on its own,
+  // so a commit that lands on a head is seen without the classification mux.
+  // The entry one past the head is read ahead for a step, through a one-hot
+  // copy of its index, because a binary select of 256 entries drives too many
+  // mux inputs to settle in the cycle.
+  wire [STREAMS-1:0] at_head;
+  wire [STREAMS-1:0] commit_write;
+  wire [STREAMS-1:0] commit_next;
+  wire [STREAMS-1:0] ahead_valid;
+  wire [STREAMS*SLOT_W-1:0] ahead_slot;
+  wire [STREAMS*NODE_W-1:0] ahead_dest;
+  wire [STREAMS*SLOT_W-1:0] offer_slot;
+  wire [STREAMS*NODE_W-1:0] offer_dest;
+  wire [STREAMS*BUNDLE_W-1:0] offer_out_bundle;
+  wire [STREAMS-1:0] offer_route_ok;
+
+  genvar stream;
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_offer
+      localparam [STREAM_W-1:0] STREAM = stream;
+
+      wire [BSN_W-1:0] head = head_reg[stream*BSN_W+:BSN_W];
+      wire [BSN_W-1:0] ahead = ahead_reg[stream*BSN_W+:BSN_W];
+      wire [WINDOW-1:0] ahead_hot = ahead_hot_reg[stream*WINDOW+:WINDOW];
+      wire [WINDOW-1:0] valid_row = win_valid_reg[stream*WINDOW+:WINDOW];
+      wire [WINDOW*SLOT_W-1:0] slot_row = win_slot_reg[stream*WINDOW*SLOT_W+:WINDOW*SLOT_W];
+      wire [WINDOW*NODE_W-1:0] dest_row = win_dest_reg[stream*WINDOW*NODE_W+:WINDOW*NODE_W];
+      wire own_commit = classify && (commit_stream == STREAM);
+
+      assign commit_stream_hot[stream] = commit_stream == STREAM;
+      assign entry_hit[stream] = |(valid_row & commit_hot);
+      assign commit_write[stream] = stored && commit_stream_hot[stream];
+
+      reg [SLOT_W-1:0] slot_pick;
+      reg [NODE_W-1:0] dest_pick;
+      integer entry;
+
+      always @(*) begin
+        slot_pick = {SLOT_W{1'b0}};
+        dest_pick = {NODE_W{1'b0}};
+        for (entry = 0; entry < WINDOW; entry = entry + 1) begin
+          slot_pick = slot_pick | ({SLOT_W{ahead_hot[entry]}} & slot_row[entry*SLOT_W+:SLOT_W]);
+          dest_pick = dest_pick | ({NODE_W{ahead_hot[entry]}} & dest_row[entry*NODE_W+:NODE_W]);
+        end
+      end
+
+      assign at_head[stream] = own_commit && (commit_bsn == head) && !head_valid_reg[stream];
+      assign ahead_valid[stream] = |(valid_row & ahead_hot);
+      assign ahead_slot[stream*SLOT_W+:SLOT_W] = slot_pick;
+      assign ahead_dest[stream*NODE_W+:NODE_W] = dest_pick;
+      assign commit_next[stream] = own_commit && (commit_bsn == ahead) && !ahead_valid[stream];
+
+      wire [NODE_W-1:0] head_dest = head_dest_reg[stream*NODE_W+:NODE_W];
+      wire [ROUTE_W-1:0] head_route = route_reg[head_dest*ROUTE_W+:ROUTE_W];
+      wire [BUNDLE_W-1:0] head_out_bundle = head_route[BUNDLE_W-1:0];
+      wire head_route_ok = head_route[BUNDLE_W] &&
+          ({1'b0, head_out_bundle} < BUNDLES[BUNDLE_W:0]) && bundle_usable[head_out_bundle];
+
+      assign offer_slot[stream*SLOT_W+:SLOT_W] =
+          at_head[stream] ? commit_slot : head_slot_reg[stream*SLOT_W+:SLOT_W];
+      assign offer_dest[stream*NODE_W+:NODE_W] = at_head[stream] ? commit_dest : head_dest;
+      assign offer_out_bundle[stream*BUNDLE_W+:BUNDLE_W] =
+          at_head[stream] ? commit_out_bundle : head_out_bundle;
+      assign offer_route_ok[stream] = at_head[stream] ? commit_route_ok : head_route_ok;
+    end
+  endgenerate
+
   // Release choice
+  wire [STREAMS-1:0] candidate = (head_valid_reg | at_head) & {STREAMS{!hold}};
   wire [STREAMS-1:0] choice;
-  reg [STREAM_W-1:0] chosen;
   wire step;
 
   tro_rr_arbiter #(
@@ -146,22 +224,39 @@ module tro_fs_reorder #(
   ) u_release_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (candidate & {STREAMS{!hold}}),
+      .req    (candidate),
       .advance(step),
       .grant  (choice)
   );
 
+  reg [STREAM_W-1:0] chosen;
+  reg [SLOT_W-1:0] chosen_slot;
+  reg [NODE_W-1:0] chosen_dest;
+  reg [BUNDLE_W-1:0] out_bundle;
+  reg route_ok;
+  reg bypass;
+
+  integer stream_index;
+
   always @(*) begin
     chosen = {STREAM_W{1'b0}};
+    chosen_slot = {SLOT_W{1'b0}};
+    chosen_dest = {NODE_W{1'b0}};
+    out_bundle = {BUNDLE_W{1'b0}};
+    route_ok = 1'b0;
+    bypass = 1'b0;
     for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
-      if (choice[stream_index]) chosen = chosen | stream_index[STREAM_W-1:0];
+      if (choice[stream_index]) begin
+        chosen = chosen | stream_index[STREAM_W-1:0];
+        chosen_slot = chosen_slot | offer_slot[stream_index*SLOT_W+:SLOT_W];
+        chosen_dest = chosen_dest | offer_dest[stream_index*NODE_W+:NODE_W];
+        out_bundle = out_bundle | offer_out_bundle[stream_index*BUNDLE_W+:BUNDLE_W];
+        route_ok = route_ok | offer_route_ok[stream_index];
+        bypass = bypass | at_head[stream_index];
+      end
     end
   end
 
-  wire bypass = at_head && (commit_stream == chosen);
-  wire [SLOT_W-1:0] chosen_slot = bypass ? commit_slot : head_slot[chosen*SLOT_W+:SLOT_W];
-  wire [NODE_W-1:0] chosen_dest = bypass ? commit_dest : slot_dest_reg[chosen_slot*NODE_W+:NODE_W];
-  wire [BSN_W-1:0] chosen_head = head_reg[chosen*BSN_W+:BSN_W];
   wire [BUNDLE_W-1:0] chosen_bundle;
   wire chosen_vc = chosen[0];
 
@@ -175,19 +270,12 @@ module tro_fs_reorder #(
     end
   endgenerate
 
-  // Route lookup
-  wire [ROUTE_W-1:0] route = cfg_route[chosen_dest*ROUTE_W+:ROUTE_W];
-  wire [BUNDLE_W-1:0] out_bundle = route[BUNDLE_W-1:0];
-  wire route_ok = route[BUNDLE_W] && ({1'b0, out_bundle} < BUNDLES[BUNDLE_W:0]) &&
-      bundle_usable[out_bundle];
-
   // Release register
   reg rel_valid_reg;
   reg [`TRO_RELEASE_W-1:0] rel_reg;
 
   wire can_load = !rel_valid_reg || m_rel_ready;
-  wire any_candidate = |(candidate &{STREAMS{!hold}});
-  assign step = any_candidate && (can_load || !route_ok);
+  assign step = (|candidate) && (can_load || !route_ok);
   wire load = step && route_ok;
   wire drop = drop_valid && rel_valid_reg && (rel_reg[`TRO_RELEASE_OUT_BUNDLE] == drop_bundle);
 
@@ -215,7 +303,6 @@ module tro_fs_reorder #(
   // Window and head updates
   wire [STREAMS-1:0] init_stream;
 
-  genvar stream;
   generate
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_init_stream
       localparam integer BUNDLE_INDEX = stream >> 1;
@@ -224,23 +311,53 @@ module tro_fs_reorder #(
     end
   endgenerate
 
+  wire [STREAMS-1:0] stream_step = choice & {STREAMS{step}};
+  wire [BSN_W-1:0] first_ahead = {{(BSN_W - 1) {1'b0}}, 1'b1};
+  wire [WINDOW-1:0] first_ahead_hot = {{(WINDOW - 1) {1'b0}}, 1'b1} << 1;
+  integer entry_index;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       win_valid_reg <= {(STREAMS * WINDOW) {1'b0}};
       head_reg <= {(STREAMS * BSN_W) {1'b0}};
+      ahead_reg <= {STREAMS{first_ahead}};
+      ahead_hot_reg <= {STREAMS{first_ahead_hot}};
+      head_valid_reg <= {STREAMS{1'b0}};
     end else begin
-      if (step) begin
-        head_reg[chosen*BSN_W+:BSN_W] <= chosen_head + 1'b1;
-        if (!bypass) begin
-          win_valid_reg[chosen*WINDOW+chosen_head[WIN_W-1:0]] <= 1'b0;
+      for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+        if (stream_step[stream_index]) begin
+          head_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W];
+          ahead_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W] + 1'b1;
+          ahead_hot_reg[stream_index*WINDOW+:WINDOW] <= {
+            ahead_hot_reg[stream_index*WINDOW+:WINDOW-1], ahead_hot_reg[stream_index*WINDOW+WINDOW-1]
+          };
+          head_valid_reg[stream_index] <= commit_next[stream_index] || ahead_valid[stream_index];
+
+          // The head entry is the one before the lookahead
+          if (!at_head[stream_index]) begin
+            for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
+              if (ahead_hot_reg[stream_index*WINDOW+(entry_index+1)%WINDOW]) begin
+                win_valid_reg[stream_index*WINDOW+entry_index] <= 1'b0;
+              end
+            end
+          end
+        end else if (at_head[stream_index]) begin
+          head_valid_reg[stream_index] <= 1'b1;
         end
       end
-      if (stored && !(step && bypass)) begin
-        win_valid_reg[commit_stream*WINDOW+commit_index] <= 1'b1;
+      for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+        for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
+          if (commit_write[stream_index] && !(step && bypass) && commit_hot[entry_index]) begin
+            win_valid_reg[stream_index*WINDOW+entry_index] <= 1'b1;
+          end
+        end
       end
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
         if (init_stream[stream_index]) begin
           head_reg[stream_index*BSN_W+:BSN_W] <= {BSN_W{1'b0}};
+          ahead_reg[stream_index*BSN_W+:BSN_W] <= first_ahead;
+          ahead_hot_reg[stream_index*WINDOW+:WINDOW] <= first_ahead_hot;
+          head_valid_reg[stream_index] <= 1'b0;
           win_valid_reg[stream_index*WINDOW+:WINDOW] <= {WINDOW{1'b0}};
         end
       end
@@ -249,9 +366,24 @@ module tro_fs_reorder #(
 
   // Slot numbers and destinations need no reset, a valid bit guards each
   always @(posedge clk) begin
-    if (stored) begin
-      win_slot_reg[(commit_stream*WINDOW+commit_index)*SLOT_W+:SLOT_W] <= commit_slot;
-      slot_dest_reg[commit_slot*NODE_W+:NODE_W] <= commit_dest;
+    for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+      if (stream_step[stream_index]) begin
+        head_slot_reg[stream_index*SLOT_W+:SLOT_W] <= commit_next[stream_index] ?
+            commit_slot : ahead_slot[stream_index*SLOT_W+:SLOT_W];
+        head_dest_reg[stream_index*NODE_W+:NODE_W] <= commit_next[stream_index] ?
+            commit_dest : ahead_dest[stream_index*NODE_W+:NODE_W];
+      end else if (at_head[stream_index]) begin
+        head_slot_reg[stream_index*SLOT_W+:SLOT_W] <= commit_slot;
+        head_dest_reg[stream_index*NODE_W+:NODE_W] <= commit_dest;
+      end
+    end
+    for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+      for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
+        if (commit_write[stream_index] && commit_hot[entry_index]) begin
+          win_slot_reg[(stream_index*WINDOW+entry_index)*SLOT_W+:SLOT_W] <= commit_slot;
+          win_dest_reg[(stream_index*WINDOW+entry_index)*NODE_W+:NODE_W] <= commit_dest;
+        end
+      end
     end
   end
 
@@ -264,10 +396,13 @@ module tro_fs_reorder #(
   assign release_discard_bundle = chosen_bundle;
   assign release_discard_vc = chosen_vc;
 
-  // Counter events
+  // Counter events, one cycle late
   reg [BUNDLES*AMOUNT_W-1:0] duplicate_amount;
   reg [BUNDLES*AMOUNT_W-1:0] over_credit_amount;
   reg [BUNDLES*AMOUNT_W-1:0] unrouted_amount;
+  reg [BUNDLES*AMOUNT_W-1:0] duplicate_reg;
+  reg [BUNDLES*AMOUNT_W-1:0] over_credit_reg;
+  reg [BUNDLES*AMOUNT_W-1:0] unrouted_reg;
 
   integer bundle_index;
 
@@ -280,14 +415,26 @@ module tro_fs_reorder #(
         duplicate_amount[bundle_index*AMOUNT_W]   = (in_window && entry_full) || old_duplicate;
         over_credit_amount[bundle_index*AMOUNT_W] = !in_window && !old_duplicate;
       end
-      if (step && !route_ok && (chosen_bundle == bundle_index[BUNDLE_W-1:0])) begin
+      if (release_discard && (chosen_bundle == bundle_index[BUNDLE_W-1:0])) begin
         unrouted_amount[bundle_index*AMOUNT_W] = 1'b1;
       end
     end
   end
 
-  assign ev_duplicate   = duplicate_amount;
-  assign ev_over_credit = over_credit_amount;
-  assign ev_unrouted    = unrouted_amount;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      duplicate_reg   <= {(BUNDLES * AMOUNT_W) {1'b0}};
+      over_credit_reg <= {(BUNDLES * AMOUNT_W) {1'b0}};
+      unrouted_reg    <= {(BUNDLES * AMOUNT_W) {1'b0}};
+    end else begin
+      duplicate_reg   <= duplicate_amount;
+      over_credit_reg <= over_credit_amount;
+      unrouted_reg    <= unrouted_amount;
+    end
+  end
+
+  assign ev_duplicate   = duplicate_reg;
+  assign ev_over_credit = over_credit_reg;
+  assign ev_unrouted    = unrouted_reg;
 
 endmodule

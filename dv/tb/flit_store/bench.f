@@ -3,6 +3,7 @@ rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
+rtl/core/tro_fs_sweep.v
 rtl/core/tro_flit_store.v
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v

@@ -1,4 +1,6 @@
 // Testbench of tro_flit_store against a reference model of its classification, release and credits
+`include "tro_defs.vh"
+
 module tb_flit_store;
   import flit_store_pkg::*;
 
@@ -11,6 +13,7 @@ module tb_flit_store;
   localparam int Pool = Slots - Writers;
   localparam int WatchdogCycles = 120000;
   localparam int WideStream = 2;
+  localparam int AmountW = `TRO_EVENT_AMOUNT_W;
 
   localparam logic [1:0] Stored = 2'd0;
   localparam logic [1:0] Duplicate = 2'd1;
@@ -52,11 +55,11 @@ module tb_flit_store;
   logic m_rel_ready = 1'b1;
   logic [17:0] m_rel;
   logic [Bundles*2*10-1:0] credit_count;
-  logic [Bundles*4-1:0] ev_duplicate;
-  logic [Bundles*4-1:0] ev_over_credit;
-  logic [Bundles*4-1:0] ev_unrouted;
-  logic [Bundles*4-1:0] ev_timeout_discard;
-  logic [Bundles*4-1:0] ev_init_discard;
+  logic [Bundles*AmountW-1:0] ev_duplicate;
+  logic [Bundles*AmountW-1:0] ev_over_credit;
+  logic [Bundles*AmountW-1:0] ev_unrouted;
+  logic [Bundles*AmountW-1:0] ev_timeout_discard;
+  logic [Bundles*AmountW-1:0] ev_init_discard;
 
   tro_flit_store u_dut (
       .clk               (clk),
@@ -283,11 +286,11 @@ module tb_flit_store;
   always @(negedge clk) begin
     if (rst_n) begin
       for (int bundle = 0; bundle < Bundles; bundle++) begin
-        seen_duplicate[bundle] += int'(ev_duplicate[bundle*4+:4]);
-        seen_over[bundle] += int'(ev_over_credit[bundle*4+:4]);
-        seen_unrouted[bundle] += int'(ev_unrouted[bundle*4+:4]);
-        seen_init[bundle] += int'(ev_init_discard[bundle*4+:4]);
-        seen_timeout[bundle] += int'(ev_timeout_discard[bundle*4+:4]);
+        seen_duplicate[bundle] += int'(ev_duplicate[bundle*AmountW+:AmountW]);
+        seen_over[bundle] += int'(ev_over_credit[bundle*AmountW+:AmountW]);
+        seen_unrouted[bundle] += int'(ev_unrouted[bundle*AmountW+:AmountW]);
+        seen_init[bundle] += int'(ev_init_discard[bundle*AmountW+:AmountW]);
+        seen_timeout[bundle] += int'(ev_timeout_discard[bundle*AmountW+:AmountW]);
       end
     end
   end
@@ -587,6 +590,15 @@ module tb_flit_store;
     check(used == Pool, $sformatf("%s: %0d credits lent against %0d slots", phase, used, Pool));
   endtask
 
+  // Credits lent out over all bundles and VCs
+  function automatic int lent();
+    int sum = 0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      sum += (credit(stream) - returned[stream]) & 1023;
+    end
+    return sum;
+  endfunction
+
   // Window edges on one bundle and VC at rest: in window, full entry, beyond
   // credit at both ends of its range, old duplicate at both ends of its range
   task automatic window_edges();
@@ -800,6 +812,22 @@ module tb_flit_store;
     drain("init");
     check_events("init");
     check_credits("final");
+
+    // A reservation raised while the pool is lent out waits for returns, and
+    // one lowered again gives its slots back to the pool
+    cfg_reserve[0+:9] = 9'd64;
+    repeat (100) begin
+      @(negedge clk);
+      check(lent() <= Pool, $sformatf("raised reservation: %0d credits lent against %0d slots",
+                                      lent(), Pool));
+    end
+    traffic_with_credit(300, 4);
+    drain("reserve raised");
+    check_credits("reserve raised");
+    cfg_reserve[0+:9] = 9'd16;
+    traffic_with_credit(300, 4);
+    drain("reserve lowered");
+    check_credits("reserve lowered");
 
     $display("flit_store: %0d passed, %0d failed", passed, failed);
     $finish;
