@@ -38,3 +38,13 @@ set_output_delay -min $output_min -clock port_clk [all_outputs]
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# Reset
+# The synchronous reset reaches every control register of the block through
+# a tree that layout builds and times, so before placement it is left out of
+# setup timing. Timed here as one unbuffered net to some 600,000 registers,
+# it was the worst path of the whole block and pulled every other path off
+# its target.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
