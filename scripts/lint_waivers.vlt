@@ -13,6 +13,3 @@ lint_off -rule LATCH -file "*rtl/common/tro_clock_gate.v"
 // so such a port name (abort) changes nothing in the design
 lint_off -rule SYMRSVDWORD
 
-// Units that are not built yet have their ports fixed and their outputs held
-// inactive, so their inputs are not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/core/tro_path_manager.v"

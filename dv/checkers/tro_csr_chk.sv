@@ -242,12 +242,17 @@ module tro_csr_chk #(
     else $error("tro_csr: interrupt bit %0d set without an event", bit_index);
   end
 
-  // Interrupt events, each from its counter event
+  // Interrupt events, each from its counter event. A bundle timeout also
+  // shows as a bundle that starts requesting initialization again.
+  logic [BUNDLES-1:0] requesting_before;
+  always_ff @(posedge clk) requesting_before <= !rst_n ? '1 : bundle_requesting;
+
   a_irq_events :
   assert property (@(posedge clk) rst_n |->
       irq_set[IrqOverCredit] == (ev_over_credit != 0) &&
       irq_set[IrqUnrouted] == (ev_unrouted != 0) &&
-      irq_set[IrqBundleTimeout] == (ev_timeout_discard != 0) &&
+      irq_set[IrqBundleTimeout] == (ev_timeout_discard != 0
+          || (bundle_requesting & ~requesting_before) != 0) &&
       irq_set[IrqPathDown] == (ev_down != 0) &&
       irq_set[IrqMismatch] == (ev_mismatch != 0) &&
       irq_set[IrqPowerTimeout] == (ev_power_timeout != 0) &&

@@ -22,6 +22,9 @@ module tro_path_manager_chk #(
     input logic [                     PATHS-1:0] verdict_escalate,
     input logic [                     PATHS-1:0] nak_event,
     input logic [                     PATHS-1:0] timeout_event,
+    input logic [                     PATHS-1:0] lock_lost,
+    input logic [                     PATHS-1:0] rx_health_valid,
+    input logic [      PATHS*`TRO_POSITIONS-1:0] ack_valid,
     input logic [                     PATHS-1:0] window_empty,
     input logic [                     PATHS-1:0] entries_free,
     input logic [                     PATHS-1:0] slice_clock_enable,
@@ -49,6 +52,7 @@ module tro_path_manager_chk #(
     input logic [                     PATHS-1:0] park,
     input logic [                     PATHS-1:0] own_degraded,
     input logic [       PATHS*`TRO_HEALTH_W-1:0] health,
+    input logic [ BUNDLES*`TRO_LINK_STATE_W-1:0] bundle_word,
     input logic [                   BUNDLES-1:0] bundle_requesting,
     input logic [                   BUNDLES-1:0] bundle_answering,
     input logic [                   BUNDLES-1:0] bundle_running,
@@ -200,6 +204,18 @@ module tro_path_manager_chk #(
       a_clock_runs_unless_parked :
       assert property (@(posedge clk) after_reset && !standby |-> slice_clock_enable[gp]);
 
+      // A stopped slice holds its outputs, so every event it hands the
+      // manager must be low by then, or it would count in every cycle
+      a_gated_slice_quiet :
+      assert property (@(posedge clk) after_reset && !slice_clock_enable[gp] |->
+          !lock_lost[gp] && !verdict_valid[gp] && !nak_event[gp] && !timeout_event[gp]
+          && !ls_valid[gp] && !ctl_valid[gp] && !rx_health_valid[gp]
+          && ack_valid[gp*`TRO_POSITIONS+:`TRO_POSITIONS] == '0);
+
+      a_gated_slice_empty :
+      assert property (@(posedge clk) after_reset && !slice_clock_enable[gp] |->
+          path_restart[gp] && window_empty[gp] && entries_free[gp] && pending_count[gp*3+:3] == 3'd0);
+
       // Health figure from its definition: each block folds in its own
       // corrections and the NAKs and timeouts since the previous block, and
       // the figure shows the result two cycles after the block
@@ -225,7 +241,7 @@ module tro_path_manager_chk #(
                 + (verdict_escalate[gp] ? int'(cfg_escalate_weight) : 0)
                 + cfg_nak_weight * (naks_since + nak_event[gp])
                 + cfg_timeout_weight * (timeouts_since + timeout_event[gp]);
-            h = expected - (expected >> cfg_health_shift) + x;
+            h = expected - ((expected + (1 << cfg_health_shift) - 1) >> cfg_health_shift) + x;
             expected <= h > 65535 ? 65535 : h;
             naks_since <= 0;
             timeouts_since <= 0;
@@ -293,9 +309,8 @@ module tro_path_manager_chk #(
       a_load_after_control :
       assert property (@(posedge clk) after_reset && was_settled && credit_load[gp] |-> load_ok_prev);
 
-      // Every value of the link-state word is held 16 cycles, and a change of
-      // any field other than the counter bumps the counter by one
-      int unsigned held;
+      // A change of any field of the word other than the counter bumps the
+      // counter by one
       logic [`TRO_LINK_STATE_W-1:0] word_prev;
       logic [`TRO_BUNDLE_ID_W-1:0] bundle_prev;
       logic [`TRO_POSITION_W-1:0] position_prev;
@@ -303,9 +318,6 @@ module tro_path_manager_chk #(
         word_prev <= word;
         bundle_prev <= path_bundle;
         position_prev <= position;
-        if (!rst_n) held <= 0;
-        else if (word != word_prev || path_bundle != bundle_prev) held <= 1;
-        else held <= held + 1;
       end
 
       logic cfg_steady;
@@ -329,10 +341,6 @@ module tro_path_manager_chk #(
           && {word[`TRO_LS_INIT], word[15:0]} != {word_prev[`TRO_LS_INIT], word_prev[15:0]} |->
           word[`TRO_LS_COUNTER] == word_prev[`TRO_LS_COUNTER] + 4'd1);
 
-      a_word_held :
-      assert property (@(posedge clk) after_reset && was_settled2 && cfg_steady
-          && word != word_prev |-> held >= 16);
-
       a_word_psn_low_zero :
       assert property (@(posedge clk) after_reset |-> word[`TRO_LS_PSN_LOW] == '0 && word[`TRO_LS_RESERVED] == '0);
     end
@@ -353,6 +361,22 @@ module tro_path_manager_chk #(
 
       a_one_drain :
       assert property (@(posedge clk) after_reset |-> draining_count <= 1);
+
+      // Every value of the bundle's word is held 16 cycles. The hold belongs
+      // to the bundle, so a path that has just joined it may see the word
+      // change sooner.
+      wire [`TRO_LINK_STATE_W-1:0] own_word = bundle_word[gb*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+      logic [`TRO_LINK_STATE_W-1:0] own_word_prev;
+      int unsigned held;
+      always_ff @(posedge clk) begin
+        own_word_prev <= own_word;
+        if (!rst_n) held <= 0;
+        else if (own_word != own_word_prev) held <= 1;
+        else held <= held + 1;
+      end
+
+      a_word_held :
+      assert property (@(posedge clk) after_reset && own_word != own_word_prev |-> held >= 16);
 
       a_init_pulse :
       assert property (@(posedge clk) after_reset && bundle_init[gb] |=> !bundle_init[gb]);
@@ -398,6 +422,9 @@ bind tro_path_manager tro_path_manager_chk #(
     .verdict_escalate (verdict_escalate),
     .nak_event        (nak_event),
     .timeout_event    (timeout_event),
+    .lock_lost        (lock_lost),
+    .rx_health_valid  (rx_health_valid),
+    .ack_valid        (ack_valid),
     .window_empty     (window_empty),
     .entries_free     (entries_free),
     .slice_clock_enable(slice_clock_enable),
@@ -425,6 +452,7 @@ bind tro_path_manager tro_path_manager_chk #(
     .park             (park),
     .own_degraded     (own_degraded),
     .health           (health),
+    .bundle_word      (bundle_word),
     .bundle_requesting(bundle_requesting),
     .bundle_answering (bundle_answering),
     .bundle_running   (bundle_running),

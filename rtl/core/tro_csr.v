@@ -520,11 +520,22 @@ module tro_csr #(
     end
   endgenerate
 
-  // Interrupt events
+  // Interrupt events. Only a bundle timeout makes a running bundle request
+  // initialization again, so the rise of requesting marks a timeout also when
+  // it had no flit to discard.
+  reg [BUNDLES-1:0] requesting_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requesting_reg <= {BUNDLES{1'b1}};
+    end else begin
+      requesting_reg <= bundle_requesting;
+    end
+  end
+
   wire [IRQ_W-1:0] irq_set;
   assign irq_set[IRQ_OVER_CREDIT] = |ev_over_credit;
   assign irq_set[IRQ_UNROUTED] = |ev_unrouted;
-  assign irq_set[IRQ_BUNDLE_TIMEOUT] = |ev_timeout_discard;
+  assign irq_set[IRQ_BUNDLE_TIMEOUT] = |ev_timeout_discard || |(bundle_requesting & ~requesting_reg);
   assign irq_set[IRQ_PATH_DOWN] = |ev_down;
   assign irq_set[IRQ_MISMATCH] = |ev_mismatch;
   assign irq_set[IRQ_POWER_TIMEOUT] = |ev_power_timeout;

@@ -44,14 +44,24 @@ module tro_path_manager #(
     output wire [PATHS-1:0]                       phy_pwr_req,
     input  wire [PATHS-1:0]                       phy_pwr_ack,
 
-    // Receive status and health events per path
+    // Receive status and health events per path. Lock is judged through
+    // lock_lost alone.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [PATHS-1:0]                       lock,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [PATHS-1:0]                       lock_lost,
     input  wire [PATHS-1:0]                       verdict_valid,
     input  wire [PATHS*`TRO_CORRECTED_W-1:0]      verdict_corrected,
     input  wire [PATHS-1:0]                       verdict_escalate,
     input  wire [PATHS-1:0]                       nak_event,
     input  wire [PATHS-1:0]                       timeout_event,
+
+    // ACK records from every link receive, one per bundle position. Only
+    // the epoch and the base of a record are read.
+    input  wire [PATHS*`TRO_POSITIONS-1:0]        ack_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [PATHS*`TRO_POSITIONS*`TRO_REC_W-1:0] ack_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Partner state from link receive
     input  wire [PATHS-1:0]                       ls_valid,
@@ -125,6 +135,8 @@ module tro_path_manager #(
     localparam INFO_W = `TRO_CTL_EPOCH + 1;
     localparam COUNT_W = `TRO_LS_COUNTER_W;
     localparam H_W = `TRO_HEALTH_W;
+    localparam PSN_W = `TRO_PSN_W;
+    localparam REC_W = `TRO_REC_W;
 
     // A drain is judged only after the last offer to the path has settled
     localparam [TIMER_W-1:0] DRAIN_SETTLE = 20'd8;
@@ -136,8 +148,10 @@ module tro_path_manager #(
     localparam GUARD_DRAINED_W = 9;
     localparam [GUARD_DRAINED_W-1:0] PARK_GUARD = 9'd256;
 
-    // The slice clock stops only after the restart has cleared its pipeline
-    localparam [TIMER_W-1:0] GATE_DELAY = 20'd16;
+    // The slice clock stops only after the restart has cleared its pipeline.
+    // A store write already requested still runs under the restart (up to a
+    // nine-cycle grant wait, six words and the commit), so we leave margin.
+    localparam [TIMER_W-1:0] GATE_DELAY = 20'd32;
 
     // Every bundle requests initialization from reset
     localparam [`TRO_LINK_STATE_W-1:0] RESET_WORD = 1 << `TRO_LS_INIT;
@@ -147,6 +161,7 @@ module tro_path_manager #(
 
     // Bundle-wide inputs to the path state machines
     wire [BUNDLES-1:0] wake_all;
+    wire [BUNDLES-1:0] bundle_waking;
     wire [BUNDLES-1:0] requesting;
     wire [BUNDLES-1:0] answering;
 
@@ -171,6 +186,7 @@ module tro_path_manager #(
     wire [PATHS-1:0] own_flag;
     wire [PATHS-1:0] over_down;
     wire [PATHS-1:0] timeouts_down;
+    wire [PATHS-1:0] ack_event;
     wire [PATHS*H_W-1:0] health_value;
     wire [PATHS-1:0] in_draining;
     wire [PATHS-1:0] in_standby;
@@ -199,7 +215,7 @@ module tro_path_manager #(
         .verdict_escalate     (verdict_escalate),
         .nak_event            (nak_event),
         .timeout_event        (timeout_event),
-        .window_empty         (window_empty),
+        .ack_event            (ack_event),
         .in_down              (in_down),
         .health               (health_value),
         .degraded             (own_flag),
@@ -296,7 +312,9 @@ module tro_path_manager #(
                 cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
             wire [`TRO_POSITION_W-1:0] position =
                 cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+            /* verilator lint_off UNUSEDSIGNAL */
             wire [`TRO_SLOT_W-1:0] ctl = ctl_info_in[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
+            /* verilator lint_on UNUSEDSIGNAL */
             wire [`TRO_LINK_STATE_W-1:0] word = ls_word[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
             wire view_index_restart = view_restart[{bundle, position}];
             wire view_index_park = view_park[{bundle, position}];
@@ -343,8 +361,7 @@ module tro_path_manager #(
             wire ctl_restart_req = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_REQ];
             wire ctl_restart_ack = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_ACK];
             wire ctl_match = ctl[`TRO_CTL_BUNDLE] == bundle && ctl[`TRO_CTL_POSITION] == position;
-            wire [`TRO_LS_PATH_W-1:0] word_group = word[position*`TRO_LS_PATH_W+:`TRO_LS_PATH_W];
-            wire word_restart = ls_valid[gp] && word_group[`TRO_LS_RESTART];
+            wire word_restart = ls_valid[gp] && word[position*`TRO_LS_PATH_W+`TRO_LS_RESTART];
             wire accept = waking && ctl_restart_req && ctl_match;
             wire mismatch = waking && ctl_restart_req && !ctl_match;
             wire seen_ack = waking && ctl_restart_ack;
@@ -369,8 +386,60 @@ module tro_path_manager #(
                 || wake_req[gp] || (partner_parked_reg && !view_index_park);
             wire empty_now = window_empty[gp] && entries_free[gp] && phase_timer_reg >= DRAIN_SETTLE;
 
-            wire wake_call = wake_all[bundle] || wake_req[gp] || wake_one[gp]
-                || (standby && !view_index_park);
+            // A replay's wake request waits while another path of the bundle
+            // is waking, because the scheduler asks for the next parked path
+            // as soon as the first one leaves STANDBY
+            wire wake_call = wake_all[bundle] || (wake_req[gp] && !bundle_waking[bundle])
+                || wake_one[gp] || (standby && !view_index_park);
+
+            // ACK seen for the path: a record of the current epoch whose base
+            // is newer than the last base seen, while a PSN entry is open.
+            // The last base follows every record, older ones too, because a
+            // timeout or a flush can move the partner's base 64 or more at
+            // once and a newest-only copy would then never catch up. A newer
+            // record wins over an older one in the same cycle.
+            reg [PSN_W-1:0] acked_base_reg;
+            reg record_newer;
+            reg record_moved;
+            reg [PSN_W-1:0] newer_base;
+            reg [PSN_W-1:0] moved_base;
+            reg [PSN_W-1:0] record_distance;
+            reg record_valid;
+            /* verilator lint_off UNUSEDSIGNAL */
+            reg [REC_W-1:0] record;
+            /* verilator lint_on UNUSEDSIGNAL */
+            integer q;
+            integer k;
+            always @* begin
+                record_newer = 1'b0;
+                record_moved = 1'b0;
+                newer_base = acked_base_reg;
+                moved_base = acked_base_reg;
+                record_distance = {PSN_W{1'b0}};
+                record_valid = 1'b0;
+                record = {REC_W{1'b0}};
+                for (q = PATHS - 1; q >= 0; q = q - 1) begin
+                    for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
+                        if (position == k[`TRO_POSITION_W-1:0]) begin
+                            record_valid = ack_valid[q*`TRO_POSITIONS+k];
+                            record = ack_rec[(q*`TRO_POSITIONS+k)*REC_W+:REC_W];
+                        end
+                    end
+                    record_distance = record[`TRO_REC_BASE] - acked_base_reg;
+                    if (record_valid
+                        && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
+                        && record[`TRO_REC_EPOCH] == tx_epoch_reg
+                        && record_distance != {PSN_W{1'b0}}) begin
+                        record_moved = 1'b1;
+                        moved_base = record[`TRO_REC_BASE];
+                        if (!record_distance[PSN_W-1]) begin
+                            record_newer = 1'b1;
+                            newer_base = record[`TRO_REC_BASE];
+                        end
+                    end
+                end
+            end
+
             wire wake_start = (wake_pending_reg || wake_call) && !phy_pwr_ack[gp];
 
             always @* begin
@@ -478,6 +547,7 @@ module tro_path_manager #(
                     usable_reg <= 1'b0;
                     standby_reg <= 1'b0;
                     restart_reg <= 1'b1;
+                    acked_base_reg <= {PSN_W{1'b0}};
                     down_reg <= 1'b1;
                     tx_enable_reg <= 1'b0;
                     restart_req_reg <= 1'b0;
@@ -544,6 +614,16 @@ module tro_path_manager #(
                     usable_reg <= next_active || next_degraded;
                     standby_reg <= next_standby;
                     restart_reg <= !next_powered;
+
+                    // PSNs start again from zero after a restart
+                    if (restart_reg) begin
+                        acked_base_reg <= {PSN_W{1'b0}};
+                    end else if (record_newer) begin
+                        acked_base_reg <= newer_base;
+                    end else if (record_moved) begin
+                        acked_base_reg <= moved_base;
+                    end
+
                     down_reg <= next_down;
                     tx_enable_reg <= next_powered && phy_pwr_ack[gp];
                     restart_req_reg <= next_waking && !next_acked;
@@ -577,6 +657,7 @@ module tro_path_manager #(
             end
 
             assign in_down[gp] = down;
+            assign ack_event[gp] = record_newer && !restart_reg && !window_empty[gp];
             assign in_waking[gp] = waking;
             assign usable[gp] = usable_reg;
             assign restart_flag[gp] = restart_req_reg;
@@ -713,6 +794,7 @@ module tro_path_manager #(
 
             // A bundle that loses its last usable path wakes every parked one
             assign wake_all[gb] = usable_before_reg && !any_usable;
+            assign bundle_waking[gb] = any_waking;
 
             assign requesting[gb] = requesting_reg;
             assign answering[gb] = answering_reg;

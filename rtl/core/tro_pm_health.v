@@ -28,7 +28,7 @@ module tro_pm_health #(
     input wire [                 PATHS-1:0] verdict_escalate,
     input wire [                 PATHS-1:0] nak_event,
     input wire [                 PATHS-1:0] timeout_event,
-    input wire [                 PATHS-1:0] window_empty,
+    input wire [                 PATHS-1:0] ack_event,
     input wire [                 PATHS-1:0] in_down,
 
     // Results
@@ -50,13 +50,14 @@ module tro_pm_health #(
         for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_health
             reg [H_W-1:0] health_reg;
             reg [H_W-1:0] decayed_reg;
+            reg [H_W-1:0] shifted_reg;
+            reg round_reg;
             reg [SUM_W-1:0] pending_reg;
             reg update_reg;
             reg [SUM_W-1:0] sample_reg;
             reg degraded_reg;
             reg [HOLD_W-1:0] hold_reg;
             reg [COUNT_W-1:0] timeouts_reg;
-            reg empty_reg;
             reg down_reg;
 
             // Weights of this cycle's events
@@ -76,32 +77,35 @@ module tro_pm_health #(
             wire [SUM_W+1:0] sample_sum = {2'b00, events} + {2'b00, escalate_add} + {2'b00, corrected_add};
             wire [SUM_W-1:0] sample = |sample_sum[SUM_W+1:SUM_W] ? SUM_MAX : sample_sum[SUM_W-1:0];
 
-            // EWMA step on the registered sample. The decay is registered
-            // too, which is safe because a path finishes at most one block
-            // in eight cycles.
+            // EWMA step on the registered sample. The decay is formed over two
+            // registered stages, the shift and then the subtraction, which is
+            // safe because a path finishes at most one block in eight cycles.
             wire [SUM_W:0] stepped = {{(SUM_W - H_W + 1) {1'b0}}, decayed_reg} + {1'b0, sample_reg};
             wire [H_W-1:0] health_next = (stepped > H_MAX) ? {H_W{1'b1}} : stepped[H_W-1:0];
+
+            // The decay is rounded up, so clean blocks bring the figure down
+            // to zero instead of leaving it just under 2^S. The rounding is a
+            // borrow into the subtraction.
+            wire [H_W-1:0] shift_mask = ~({H_W{1'b1}} << cfg_health_shift);
+            wire decay_round = |(health_reg & shift_mask);
 
             // Degrade hysteresis
             wire beyond = degraded_reg ? (health_reg < cfg_recover_threshold)
                                        : (health_reg > cfg_degrade_threshold);
             wire hold_done = {1'b0, hold_reg} + 1'b1 >= {1'b0, cfg_health_hold};
 
-            // A window that empties other than by a timer expiry or DOWN
-            // closed its entries by ACK or NAK, which proves the path alive
-            wire ack_seen = window_empty[gp] && !empty_reg && !timeout_event[gp] && !in_down[gp];
-
             always @(posedge clk) begin
                 if (!rst_n) begin
                     health_reg <= {H_W{1'b0}};
                     decayed_reg <= {H_W{1'b0}};
+                    shifted_reg <= {H_W{1'b0}};
+                    round_reg <= 1'b0;
                     pending_reg <= {SUM_W{1'b0}};
                     update_reg <= 1'b0;
                     sample_reg <= {SUM_W{1'b0}};
                     degraded_reg <= 1'b0;
                     hold_reg <= {HOLD_W{1'b0}};
                     timeouts_reg <= {COUNT_W{1'b0}};
-                    empty_reg <= 1'b1;
                     down_reg <= 1'b1;
                 end else begin
                     if (verdict_valid[gp]) begin
@@ -111,7 +115,9 @@ module tro_pm_health #(
                         pending_reg <= events;
                     end
                     update_reg  <= verdict_valid[gp];
-                    decayed_reg <= health_reg - (health_reg >> cfg_health_shift);
+                    shifted_reg <= health_reg >> cfg_health_shift;
+                    round_reg <= decay_round;
+                    decayed_reg <= health_reg - shifted_reg - {{(H_W - 1) {1'b0}}, round_reg};
                     if (update_reg) begin
                         health_reg <= health_next;
                     end
@@ -130,13 +136,12 @@ module tro_pm_health #(
                     end
 
                     // Consecutive timer expiries
-                    if (in_down[gp] || ack_seen) begin
+                    if (in_down[gp] || ack_event[gp]) begin
                         timeouts_reg <= {COUNT_W{1'b0}};
                     end else if (timeout_event[gp] && ~&timeouts_reg) begin
                         timeouts_reg <= timeouts_reg + 1'b1;
                     end
 
-                    empty_reg <= window_empty[gp];
                     down_reg  <= in_down[gp];
                 end
             end

@@ -117,11 +117,9 @@ module tro_top #(
     wire [PATHS-1:0] ev_mismatch;
     wire [PATHS-1:0] ev_down;
 
-    // Slices have no clock gates yet, and parking is not built, so the
-    // manager's clock enables are not used
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Slice clocks, stopped while a path is parked. Every slice output read
+    // by the ungated logic is low by the time the manager stops the clock.
     wire [PATHS-1:0] slice_clock_enable;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Receive status and piggybacked fields from the slices
     wire [PATHS-1:0] lock;
@@ -726,6 +724,8 @@ module tro_top #(
         .verdict_escalate       (verdict_escalate),
         .nak_event              (stat_nak_sent),
         .timeout_event          (stat_timeout),
+        .ack_valid              (ack_valid),
+        .ack_rec                (ack_rec),
         .ls_valid               (ls_valid),
         .ls_word                (ls_word_rx),
         .rx_health_valid        (rx_health_valid),

@@ -377,6 +377,7 @@ module tb_csr;
   int cover_set_meets_clear = 0;
   int cover_write_meets_increment = 0;
   int cover_saturation = 0;
+  int cover_timeout_without_discard = 0;
   int cover_irq_rise = 0;
   int cover_irq_fall = 0;
   int cover_read_setup_value = 0;
@@ -397,6 +398,7 @@ module tb_csr;
   bit access_write;
   word_t access_data;
   int last_completion_cycle = -2;
+  logic [Bundles-1:0] requesting_before = '1;
   bit last_irq = 1'b0;
 
   always @(posedge clk) reset_sampled <= !rst_n;
@@ -458,7 +460,11 @@ module tb_csr;
     end
     model.irq_event[IrqOverCredit] = |events.over_credit;
     model.irq_event[IrqUnrouted] = |events.unrouted;
-    model.irq_event[IrqBundleTimeout] = |events.timeout_discard;
+    // A bundle that starts requesting again has timed out
+    model.irq_event[IrqBundleTimeout] =
+        |events.timeout_discard || |(status.bundle_requesting & ~requesting_before);
+    if (|(status.bundle_requesting & ~requesting_before) && events.timeout_discard == '0)
+      cover_timeout_without_discard++;
     model.irq_event[IrqPathDown] = |events.down;
     model.irq_event[IrqMismatch] = |events.mismatch;
     model.irq_event[IrqPowerTimeout] = |events.power_timeout;
@@ -608,6 +614,7 @@ module tb_csr;
       if (apb_psel && !apb_penable) cover_reset_in_setup++;
       access_open = 1'b0;
       model.reset();
+      requesting_before = '1;
       model_valid = 1'b1;
       cycles_since_reset = -1;
       last_irq = 1'b0;
@@ -667,6 +674,7 @@ module tb_csr;
       end
 
       model.clock();
+      requesting_before = status.bundle_requesting;
       if (model.irq_raw[IrqSaturated]) cover_saturation++;
     end
   end
@@ -1282,6 +1290,8 @@ module tb_csr;
     check(cover_set_meets_clear > 0, "cover point not hit: interrupt set meets its clear");
     check(cover_write_meets_increment > 0, "cover point not hit: counter write meets increment");
     check(cover_saturation > 0, "cover point not hit: counter saturation");
+    check(cover_timeout_without_discard > 0,
+          "cover point not hit: bundle timeout with no flit to discard");
     check(cover_irq_rise > 0 && cover_irq_fall > 0, "cover point not hit: irq rise and fall");
     check(unhit == 0, $sformatf("%0d register or error cover points not hit", unhit));
 

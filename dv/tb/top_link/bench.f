@@ -26,6 +26,7 @@ dv/checkers/tro_replay_bus_chk.sv
 dv/checkers/tro_soft_decoder_chk.sv
 dv/checkers/tro_soft_rx_chk.sv
 dv/checkers/tro_switch_sched_chk.sv
+dv/checkers/tro_top_chk.sv
 dv/bfm/tro_partner_codec_pkg.sv
 dv/bfm/tro_phy_lane_bfm.sv
 dv/bfm/tro_partner_line.sv
