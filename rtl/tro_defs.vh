@@ -234,7 +234,7 @@
 // Health event weights
 `define TRO_WEIGHT_W             5
 `define TRO_HEALTH_W             16
-`define TRO_EVENT_AMOUNT_W       4
+`define TRO_EVENT_AMOUNT_W       8
 `define TRO_STORE_BEATS          6
 
 // Arrays up to this size stay in flops, larger ones map to RAM macros

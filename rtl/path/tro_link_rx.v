@@ -66,6 +66,7 @@ module tro_link_rx (
     output wire                               stat_flit_rx,
     output wire                               stat_duplicate,
     output wire                               stat_beyond,
+    output wire                               stat_idle_discard,
     output wire [2:0]                         pending_count
 );
 
@@ -695,6 +696,7 @@ module tro_link_rx (
   reg stat_flit_rx_reg;
   reg stat_duplicate_reg;
   reg stat_beyond_reg;
+  reg stat_idle_discard_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -702,11 +704,13 @@ module tro_link_rx (
       stat_flit_rx_reg <= 1'b0;
       stat_duplicate_reg <= 1'b0;
       stat_beyond_reg <= 1'b0;
+      stat_idle_discard_reg <= 1'b0;
     end else begin
       stat_crc_error_reg <= res2_valid_reg && res2_ok_reg && !check_pass && !restart;
       stat_flit_rx_reg <= commit_end && commit_keep && (m_commit_outcome == `TRO_OUTCOME_STORED);
       stat_duplicate_reg <= commit_end && commit_keep && duplicate;
       stat_beyond_reg <= commit_end && commit_keep && beyond;
+      stat_idle_discard_reg <= taken_now && res2_data_reg && !bundle_running;
     end
   end
 
@@ -715,6 +719,7 @@ module tro_link_rx (
   assign stat_flit_rx = stat_flit_rx_reg;
   assign stat_duplicate = stat_duplicate_reg;
   assign stat_beyond = stat_beyond_reg;
+  assign stat_idle_discard = stat_idle_discard_reg;
 
   // Store data from the payload buffers
   assign m_wr_req = req_reg;

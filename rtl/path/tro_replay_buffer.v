@@ -72,7 +72,8 @@ module tro_replay_buffer #(
     output wire entries_free,
     output wire stat_nak_received,
     output wire stat_timeout,
-    output wire stat_replay
+    output wire stat_replay,
+    output wire [ENTRY_W:0] stat_flush_freed
 );
 
 
@@ -448,5 +449,26 @@ module tro_replay_buffer #(
   assign room_replay = psn_room_replay && !restart && !path_down;
   assign entries_free = !(|used_reg);
   assign stat_replay = replay_event_reg;
+
+  // Data entries a flush frees, counted as discards of the bundle
+  reg [ENTRY_W:0] flush_freed_reg;
+  reg [ENTRY_W:0] used_count;
+
+  always @* begin
+    used_count = {(ENTRY_W + 1) {1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      used_count = used_count + {{ENTRY_W{1'b0}}, used_reg[e]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_freed_reg <= {(ENTRY_W + 1) {1'b0}};
+    end else begin
+      flush_freed_reg <= flush ? used_count : {(ENTRY_W + 1) {1'b0}};
+    end
+  end
+
+  assign stat_flush_freed = flush_freed_reg;
 
 endmodule

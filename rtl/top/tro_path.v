@@ -151,7 +151,9 @@ module tro_path #(
     output wire                                   stat_flit_rx,
     output wire                                   stat_flit_tx,
     output wire                                   stat_timeout,
-    output wire                                   stat_replay
+    output wire                                   stat_replay,
+    output wire                                   stat_idle_discard,
+    output wire [`TRO_REPLAY_ID_W:0]              stat_flush_freed
 );
 
 
@@ -307,6 +309,7 @@ module tro_path #(
         .stat_flit_rx      (stat_flit_rx),
         .stat_duplicate    (stat_duplicate),
         .stat_beyond       (stat_beyond),
+        .stat_idle_discard (stat_idle_discard),
         .pending_count     (pending_count)
     );
 
@@ -421,7 +424,8 @@ module tro_path #(
         .entries_free      (entries_free),
         .stat_nak_received (stat_nak_received),
         .stat_timeout      (stat_timeout),
-        .stat_replay       (stat_replay)
+        .stat_replay       (stat_replay),
+        .stat_flush_freed  (stat_flush_freed)
     );
 
 endmodule

@@ -206,6 +206,8 @@ module tro_top #(
     wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_unrouted;
     wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_timeout_discard;
     wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_init_discard;
+    wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] store_timeout_discard;
+    wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] store_init_discard;
 
     // Switch and multipath scheduler
     wire grant_valid;
@@ -259,6 +261,8 @@ module tro_top #(
     wire [PATHS-1:0] stat_flit_tx;
     wire [PATHS-1:0] stat_timeout;
     wire [PATHS-1:0] stat_replay;
+    wire [PATHS-1:0] stat_idle_discard;
+    wire [PATHS*(`TRO_REPLAY_ID_W+1)-1:0] stat_flush_freed;
 
     // Credits wait one cycle for their qualification
     reg [PATHS*`TRO_VCS-1:0] credit_valid_reg;
@@ -475,7 +479,9 @@ module tro_top #(
                 .stat_flit_rx      (stat_flit_rx[gp]),
                 .stat_flit_tx      (stat_flit_tx[gp]),
                 .stat_timeout      (stat_timeout[gp]),
-                .stat_replay       (stat_replay[gp])
+                .stat_replay       (stat_replay[gp]),
+                .stat_idle_discard (stat_idle_discard[gp]),
+                .stat_flush_freed  (stat_flush_freed[gp*(`TRO_REPLAY_ID_W+1)+:`TRO_REPLAY_ID_W+1])
             );
         end
     endgenerate
@@ -625,8 +631,8 @@ module tro_top #(
         .ev_duplicate      (ev_duplicate),
         .ev_over_credit    (ev_over_credit),
         .ev_unrouted       (ev_unrouted),
-        .ev_timeout_discard(ev_timeout_discard),
-        .ev_init_discard   (ev_init_discard)
+        .ev_timeout_discard(store_timeout_discard),
+        .ev_init_discard   (store_init_discard)
     );
 
     tro_switch_sched #(
@@ -787,6 +793,65 @@ module tro_top #(
             assign path_pending[gp] = pending_count[gp*3+:3] != 3'd0;
         end
     endgenerate
+
+    // Discards at initialization and timeout
+    // The store counts the flits it holds, each replay buffer the data entries
+    // a flush frees and link receive the data flits it drops while the bundle
+    // is not running. At a timeout bundle_flush comes one cycle ahead of
+    // bundle_init and the replay buffers free their entries on the first, so
+    // a registered copy of bundle_flush tells which count a freed amount joins.
+    localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
+    localparam FREED_W = `TRO_REPLAY_ID_W + 1;
+
+    reg  [         BUNDLES-1:0] flush_timeout_reg;
+    reg  [BUNDLES*AMOUNT_W-1:0] init_discard_reg;
+    reg  [BUNDLES*AMOUNT_W-1:0] timeout_discard_reg;
+    reg  [BUNDLES*AMOUNT_W-1:0] freed_amount;
+    reg  [BUNDLES*AMOUNT_W-1:0] idle_amount;
+    integer                     discard_bundle;
+    integer                     discard_path;
+
+    always @* begin
+      freed_amount = {(BUNDLES * AMOUNT_W) {1'b0}};
+      idle_amount  = {(BUNDLES * AMOUNT_W) {1'b0}};
+      for (discard_bundle = 0; discard_bundle < BUNDLES; discard_bundle = discard_bundle + 1) begin
+        for (discard_path = 0; discard_path < PATHS; discard_path = discard_path + 1) begin
+          if (cfg_path_bundle[discard_path*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] ==
+              discard_bundle[`TRO_BUNDLE_ID_W-1:0]) begin
+            freed_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] =
+                freed_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] +
+                {{(AMOUNT_W - FREED_W) {1'b0}}, stat_flush_freed[discard_path*FREED_W+:FREED_W]};
+            idle_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] =
+                idle_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] +
+                {{(AMOUNT_W - 1) {1'b0}}, stat_idle_discard[discard_path]};
+          end
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        flush_timeout_reg   <= {BUNDLES{1'b0}};
+        init_discard_reg    <= {(BUNDLES * AMOUNT_W) {1'b0}};
+        timeout_discard_reg <= {(BUNDLES * AMOUNT_W) {1'b0}};
+      end else begin
+        flush_timeout_reg <= bundle_flush;
+        for (discard_bundle = 0; discard_bundle < BUNDLES; discard_bundle = discard_bundle + 1) begin
+          init_discard_reg[discard_bundle*AMOUNT_W+:AMOUNT_W] <=
+              store_init_discard[discard_bundle*AMOUNT_W+:AMOUNT_W] +
+              idle_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] +
+              (flush_timeout_reg[discard_bundle] ? {AMOUNT_W{1'b0}} :
+                  freed_amount[discard_bundle*AMOUNT_W+:AMOUNT_W]);
+          timeout_discard_reg[discard_bundle*AMOUNT_W+:AMOUNT_W] <=
+              store_timeout_discard[discard_bundle*AMOUNT_W+:AMOUNT_W] +
+              (flush_timeout_reg[discard_bundle] ? freed_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] :
+                  {AMOUNT_W{1'b0}});
+        end
+      end
+    end
+
+    assign ev_init_discard    = init_discard_reg;
+    assign ev_timeout_discard = timeout_discard_reg;
 
     tro_csr #(
         .PATHS  (PATHS),
