@@ -3,7 +3,8 @@
 `include "tro_defs.vh"
 
 // Path p of the model sits at bundle position position_cfg[p]. It decodes on
-// hard bits only, and park and drain are not modelled, so a path shows UP or DOWN.
+// hard bits only. It drains, parks and wakes its paths with the block as
+// leader or follower, and its own PHY power is a delay before a woken path sends.
 module tro_link_partner_bfm
   import tro_partner_codec_pkg::*;
 #(
@@ -67,6 +68,7 @@ module tro_link_partner_bfm
   localparam int MODE_OFF = 0;
   localparam int MODE_RESTART = 1;
   localparam int MODE_UP = 2;
+  localparam int MODE_STANDBY = 3;
 
   // Store outcomes
   localparam int STORED = 0;
@@ -82,6 +84,26 @@ module tro_link_partner_bfm
   localparam int DAMAGE_LINE = 0;
   localparam int DAMAGE_CRC = 1;
   localparam int DAMAGE_MISCORRECT = 2;
+  localparam int DAMAGE_SOFT = 3;
+  localparam int DAMAGE_SOFT_POISON = 4;
+
+  // Soft damage pattern, one entry a position: the flip in bit 15, the
+  // reliability in bits 14:12, the row in bits 11:6 and the column in bits
+  // 5:0, up to SOFT_PATTERN_END. The reliabilities of a damaged block wait in
+  // tx_rel for the bench. A poisoned flit forges the ACK record of path
+  // poison_path.
+  localparam int SOFT_PATTERN_MAX = 64;
+  localparam logic [15:0] SOFT_PATTERN_END = 16'hffff;
+  localparam int REL_BLOCK_W = BLOCK_W * `TRO_REL_W;
+
+  logic [15:0] soft_pattern[SOFT_PATTERN_MAX];
+  int soft_pattern_size = 0;
+  logic [REL_BLOCK_W-1:0] tx_rel[PATHS];
+  bit tx_rel_valid[PATHS];
+  int soft_damages = 0;
+  int soft_escalations = 0;
+  int poison_path = 0;
+  logic [`TRO_PSN_W-1:0] poison_base;
 
   // Losses of received flits
   localparam int RX_LOSS_DATA = 0;
@@ -264,6 +286,63 @@ module tro_link_partner_bfm
   logic [`TRO_NODE_W-1:0] store_dest[VCS][BSN_SPACE];
   delivery_t deliver_queue[$];
 
+  // Health and power settings, the far end's register defaults
+  localparam int LOAD_WINDOW = 1024;
+  localparam int PARK_CONFIRM = 256;
+  localparam int RECENT_SAMPLES = 4;
+  localparam int RECENT_PERIOD = 128;
+  int degrade_enter = 64;
+  int degrade_leave = 32;
+  int health_hold = 1024;
+  int load_low = 40;
+  int load_high = 80;
+  int park_hold = 4;
+  int drain_limit = 4096;
+  int health_down = 16384;
+  int down_timeouts = 4;
+  int weight_active = 16;
+  int weight_degraded = 1;
+  int power_delay = 20;
+  bit leader = 1'b0;
+
+  // Drain progress of an up path
+  localparam int PARK_NONE = 0;
+  localparam int PARK_DRAINING = 1;
+  localparam int PARK_DRAINED = 2;
+
+  // Health and power state
+  bit own_degraded[PATHS];
+  int degrade_run[PATHS];
+  bit partner_degraded[POSITIONS];
+  int park_state[PATHS];
+  bit partner_park_seen[PATHS];
+  longint drain_started[PATHS];
+  logic [`TRO_LS_COUNTER_W-1:0] drained_counter[PATHS];
+  bit drained_counter_valid[PATHS];
+  longint drained_shown[PATHS];
+  int power_wait[PATHS];
+  int new_flit_skips[PATHS];
+  int timeout_run[PATHS];
+  int stale_records;
+  logic [`TRO_PSN_W-1:0] recent_low[PATHS][RECENT_SAMPLES];
+  int window_flits;
+  int low_windows;
+  bit load_is_high;
+  int window_load;
+  int up_paths_before;
+
+  // Power records for the bench
+  int parks[PATHS];
+  int wakes[PATHS];
+  int drains[PATHS];
+  int drains_cancelled[PATHS];
+  longint parked_at[PATHS];
+  longint woken_at[PATHS];
+  bit partner_drained[POSITIONS];
+  longint partner_drained_at[POSITIONS][$];
+  int stored_path[VCS][BSN_SPACE];
+  longint stored_at[VCS][BSN_SPACE];
+
   // Helpers
 
   function automatic int path_of_position(input int position);
@@ -276,7 +355,7 @@ module tro_link_partner_bfm
   endfunction
 
   function automatic bit usable(input int p);
-    return path_enable[p] && mode[p] == MODE_UP && running();
+    return path_enable[p] && mode[p] == MODE_UP && park_state[p] == PARK_NONE && running();
   endfunction
 
   function automatic int psn_in_use(input int p);
@@ -383,6 +462,7 @@ module tro_link_partner_bfm
     requesting  = 1'b1;
     answering   = 1'b0;
     guard_until = 0;
+    reset_power_state();
   endtask
 
   task automatic clear_receive_window(input int p);
@@ -412,9 +492,361 @@ module tro_link_partner_bfm
         HEALTH_TIMEOUT * timeouts_since[p];
     naks_since[p] = 0;
     timeouts_since[p] = 0;
-    health[p] = health[p] - (health[p] >>> HEALTH_SHIFT) + x;
+    health[p] = health[p] - ((health[p] + (1 << HEALTH_SHIFT) - 1) >>> HEALTH_SHIFT) + x;
     if (health[p] > HEALTH_MAX) health[p] = HEALTH_MAX;
   endtask
+
+  // Own view of each path and the block's receive health
+
+  function automatic bit path_degraded(input int p);
+    return own_degraded[p] || partner_degraded[position_cfg[p]];
+  endfunction
+
+  function automatic logic [POSITIONS-1:0] rx_health_bits();
+    logic [POSITIONS-1:0] bits;
+    int p;
+    bits = '0;
+    for (int q = 0; q < POSITIONS; q++) begin
+      p = path_of_position(q);
+      if (p != NO_PATH) bits[q] = own_degraded[p];
+    end
+    return bits;
+  endfunction
+
+  // The own-degraded flag follows H past a threshold held for health_hold cycles
+  task automatic follow_health(input int p);
+    bit crossing;
+    crossing = own_degraded[p] ? health[p] < degrade_leave : health[p] > degrade_enter;
+    degrade_run[p] = crossing ? degrade_run[p] + 1 : 0;
+    if (degrade_run[p] >= health_hold) begin
+      own_degraded[p] = !own_degraded[p];
+      degrade_run[p] = 0;
+    end
+  endtask
+
+  // New flits by weight: a DEGRADED path takes weight_degraded of every
+  // weight_active turns while an ACTIVE path is usable
+  function automatic bit new_flit_turn(input int p);
+    bit active_left;
+    if (!path_degraded(p) || (!may_send(0) && !may_send(1))) return 1'b1;
+    active_left = 1'b0;
+    for (int q = 0; q < PATHS; q++)
+      if (q != p && usable(q) && new_flit_path[q] && !path_degraded(q)) active_left = 1'b1;
+    if (!active_left) return 1'b1;
+    new_flit_skips[p] += weight_degraded;
+    if (new_flit_skips[p] < weight_active) return 1'b0;
+    new_flit_skips[p] -= weight_active;
+    return 1'b1;
+  endfunction
+
+  // Drain, park and wake
+
+  function automatic logic [`TRO_TX_STATE_W-1:0] tx_state_of(input int p);
+    if (mode[p] == MODE_STANDBY) return `TRO_TX_DRAINED;
+    if (mode[p] != MODE_UP) return `TRO_TX_DOWN;
+    if (park_state[p] == PARK_DRAINING) return `TRO_TX_DRAINING;
+    if (park_state[p] == PARK_DRAINED) return `TRO_TX_DRAINED;
+    return `TRO_TX_UP;
+  endfunction
+
+  function automatic bit park_intent(input int p);
+    return mode[p] == MODE_STANDBY || (mode[p] == MODE_UP && park_state[p] != PARK_NONE);
+  endfunction
+
+  function automatic int usable_paths();
+    int count;
+    count = 0;
+    for (int p = 0; p < PATHS; p++) if (usable(p)) count++;
+    return count;
+  endfunction
+
+  // Up paths that are not draining, whether or not the bundle runs
+  function automatic int up_paths();
+    int count;
+    count = 0;
+    for (int p = 0; p < PATHS; p++)
+      if (path_enable[p] && mode[p] == MODE_UP && park_state[p] == PARK_NONE) count++;
+    return count;
+  endfunction
+
+  function automatic bit any_draining();
+    for (int p = 0; p < PATHS; p++) if (mode[p] == MODE_UP && park_state[p] != PARK_NONE) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_waking();
+    for (int p = 0; p < PATHS; p++) if (path_enable[p] && mode[p] == MODE_RESTART) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Healthiest parked path, ties to the lower position
+  function automatic int parked_to_wake();
+    int best;
+    int p;
+    best = NO_PATH;
+    for (int q = 0; q < POSITIONS; q++) begin
+      p = path_of_position(q);
+      if (p == NO_PATH || mode[p] != MODE_STANDBY) continue;
+      if (best == NO_PATH || health[p] < health[best]) best = p;
+    end
+    return best;
+  endfunction
+
+  // Worst usable path, ties to the lower position
+  function automatic int usable_to_park();
+    int worst;
+    int p;
+    worst = NO_PATH;
+    for (int q = 0; q < POSITIONS; q++) begin
+      p = path_of_position(q);
+      if (p == NO_PATH || !usable(p)) continue;
+      if (worst == NO_PATH || health[p] > health[worst]) worst = p;
+    end
+    return worst;
+  endfunction
+
+  task automatic reset_power_state();
+    for (int p = 0; p < PATHS; p++) begin
+      own_degraded[p] = 1'b0;
+      degrade_run[p] = 0;
+      park_state[p] = PARK_NONE;
+      partner_park_seen[p] = 1'b0;
+      drained_shown[p] = -1;
+      power_wait[p] = 0;
+      new_flit_skips[p] = 0;
+      timeout_run[p] = 0;
+      forget_recent_low(p, psn_low[p]);
+      parks[p] = 0;
+      wakes[p] = 0;
+      drains[p] = 0;
+      drains_cancelled[p] = 0;
+      parked_at[p] = -1;
+      woken_at[p] = -1;
+    end
+    for (int q = 0; q < POSITIONS; q++) begin
+      partner_degraded[q] = 1'b0;
+      partner_drained[q] = 1'b0;
+      partner_drained_at[q].delete();
+    end
+    for (int vc = 0; vc < VCS; vc++)
+    for (int b = 0; b < BSN_SPACE; b++) begin
+      stored_path[vc][b] = NO_PATH;
+      stored_at[vc][b] = -1;
+    end
+    stale_records = 0;
+    window_flits = 0;
+    low_windows = 0;
+    load_is_high = 1'b0;
+    window_load = 0;
+    up_paths_before = 0;
+  endtask
+
+  // Entering DOWN ends any drain and marks the path degraded
+  task automatic enter_down(input int p);
+    park_state[p] = PARK_NONE;
+    own_degraded[p] = 1'b1;
+    degrade_run[p] = 0;
+    power_wait[p] = 0;
+    timeout_run[p] = 0;
+    forget_recent_low(p, '0);
+  endtask
+
+  task automatic start_drain(input int p);
+    park_state[p] = PARK_DRAINING;
+    drain_started[p] = cycle;
+    partner_park_seen[p] = partner_park[position_cfg[p]];
+    drained_shown[p] = -1;
+    drains[p]++;
+    if (trace) $display("%s: cycle %0d path %0d drains", name, cycle, p);
+  endtask
+
+  task automatic cancel_drain(input int p, input string why);
+    park_state[p] = PARK_NONE;
+    drains_cancelled[p]++;
+    $display("%s: cycle %0d path %0d cancels its drain: %s", name, cycle, p, why);
+  endtask
+
+  // The window is empty, so only control flits are cut short
+  task automatic enter_standby(input int p);
+    mode[p] = MODE_STANDBY;
+    park_state[p] = PARK_NONE;
+    timer_running[p] = 1'b0;
+    rx_accepted[p] = 1'b0;
+    clear_receive_window(p);
+    restart_stream(p);
+    parks[p]++;
+    parked_at[p] = cycle;
+    $display("%s: cycle %0d path %0d parks", name, cycle, p);
+  endtask
+
+  // Waking runs the restart exchange once this end's PHY is powered again
+  task automatic wake_path(input int p, input string why);
+    mode[p] = MODE_RESTART;
+    epoch_tx[p] = !epoch_tx[p];
+    restart_req[p] = 1'b1;
+    restart_seen_ack[p] = 1'b0;
+    partner_restart_on_path[p] = 1'b0;
+    next_psn[p] = '0;
+    psn_low[p] = '0;
+    power_wait[p] = power_delay;
+    forget_recent_low(p, psn_low[p]);
+    wakes[p]++;
+    woken_at[p] = cycle;
+    $display("%s: cycle %0d path %0d wakes: %s", name, cycle, p, why);
+  endtask
+
+  task automatic restart_stream(input int p);
+    tx_position[p] = 0;
+    tx_beat[p] = 0;
+    tx_block_valid[p] = 1'b0;
+  endtask
+
+  // Park rules on an applied word of the block
+  task automatic apply_park_word(input logic [`TRO_LS_COUNTER_W-1:0] counter);
+    int p;
+    bit shows_drained;
+    for (int q = 0; q < POSITIONS; q++) begin
+      shows_drained = partner_tx_state[q] == `TRO_TX_DRAINED;
+      if (shows_drained && !partner_drained[q]) partner_drained_at[q].push_back(cycle);
+      partner_drained[q] = shows_drained;
+      p = path_of_position(q);
+      if (p == NO_PATH) continue;
+      if (mode[p] == MODE_STANDBY && !partner_park[q]) begin
+        wake_path(p, "the block shows no park intent");
+      end else if (mode[p] == MODE_UP && park_state[p] != PARK_NONE) begin
+        if (partner_park[q]) partner_park_seen[p] = 1'b1;
+        if (partner_park_seen[p] && !partner_park[q]) begin
+          cancel_drain(p, "the block withdrew its park intent");
+        end else if (park_state[p] == PARK_DRAINED && partner_park[q] && shows_drained &&
+                     (!drained_counter_valid[p] || counter_newer(counter, drained_counter[p]))) begin
+          enter_standby(p);
+        end
+      end else if (!leader && usable(p) && partner_park[q] && !load_is_high &&
+                   usable_paths() > 1) begin
+        start_drain(p);
+        partner_park_seen[p] = 1'b1;
+      end
+    end
+  endtask
+
+  // One cycle of health, drain, load and wake
+  task automatic power_step();
+    int p;
+    int up_now;
+    bit replay_stuck;
+
+    for (p = 0; p < path_total; p++) begin
+      follow_health(p);
+      if (power_wait[p] != 0) power_wait[p]--;
+
+      // A path whose figure or replay timer says it is lost goes down
+      if (mode[p] == MODE_UP &&
+          (health[p] > health_down || (down_timeouts != 0 && timeout_run[p] >= down_timeouts))) begin
+        $display("%s: cycle %0d path %0d goes down: figure %0d, %0d timeouts in a row", name,
+                 cycle, p, health[p], timeout_run[p]);
+        go_down(p);
+      end
+      if (mode[p] != MODE_UP || park_state[p] == PARK_NONE) continue;
+
+      // Drained once no PSN is open and no data entry of the path is in use
+      if (park_state[p] == PARK_DRAINING && psn_in_use(p) == 0 && entries_of(p) == 0) begin
+        park_state[p] = PARK_DRAINED;
+        drained_counter[p] = ls_newest;
+        drained_counter_valid[p] = ls_newest_valid;
+      end
+      if (park_state[p] == PARK_DRAINED && drained_shown[p] < 0 &&
+          ls_fields[position_cfg[p]*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] == `TRO_TX_DRAINED &&
+          ls_fields[position_cfg[p]*`TRO_LS_PATH_W+`TRO_LS_PARK])
+        drained_shown[p] = cycle;
+
+      // The block may have applied this end's last word before it parked
+      if (park_state[p] == PARK_DRAINED && drained_shown[p] >= 0 &&
+          cycle - drained_shown[p] >= longint'(PARK_CONFIRM) &&
+          partner_park[position_cfg[p]] &&
+          partner_tx_state[position_cfg[p]] == `TRO_TX_DRAINED)
+        enter_standby(p);
+      else if (cycle - drain_started[p] >= longint'(drain_limit))
+        cancel_drain(p, "drain limit");
+    end
+
+    if (cycle % longint'(RECENT_PERIOD) == 0) sample_recent_low();
+
+    // Load windows: the leader parks after park_hold low ones, high load wakes
+    if (cycle % longint'(LOAD_WINDOW) == 0) begin
+      window_load = flits_sent[0] + flits_sent[1] - window_flits;
+      window_flits = flits_sent[0] + flits_sent[1];
+      load_is_high = window_load > load_high * usable_paths();
+      if (window_load < load_low * usable_paths()) low_windows++;
+      else low_windows = 0;
+      if (load_is_high) begin
+        p = parked_to_wake();
+        if (p != NO_PATH) wake_path(p, "high load");
+        for (int q = 0; q < path_total; q++)
+          if (mode[q] == MODE_UP && park_state[q] != PARK_NONE) cancel_drain(q, "high load");
+      end
+      if (leader && low_windows >= park_hold && usable_paths() >= 2 && !any_draining()) begin
+        p = usable_to_park();
+        start_drain(p);
+        low_windows = 0;
+      end
+    end
+
+    // Every parked path wakes when the last usable one is lost
+    up_now = up_paths();
+    if (up_paths_before != 0 && up_now == 0)
+      for (p = 0; p < path_total; p++)
+        if (mode[p] == MODE_STANDBY) wake_path(p, "last usable path lost");
+    up_paths_before = up_now;
+
+    // A replay with no other usable path wakes a parked one
+    replay_stuck = 1'b0;
+    for (int hp = 0; hp < PATHS; hp++)
+    for (int e = 0; e < REPLAY_ENTRIES; e++)
+    if (data_used[hp][e] && data_marked[hp][e] && !other_usable(data_current_path[hp][e]))
+      replay_stuck = 1'b1;
+    if (replay_stuck && !any_waking()) begin
+      p = parked_to_wake();
+      if (p != NO_PATH) wake_path(p, "a replay needs it");
+    end
+  endtask
+
+  // A record applies only with its base from PSN_LOW to the next PSN. One
+  // sent before a NAK moved PSN_LOW on can trail the next PSN by more than
+  // the window and read as newer, so such a base counts as beyond the next
+  // PSN only when it also lies outside every PSN_LOW of the last few hundred
+  // cycles.
+  function automatic bit record_current(input int p, input logic [`TRO_PSN_W-1:0] base);
+    return int'(`TRO_PSN_W'(base - psn_low[p])) <= psn_in_use(p);
+  endfunction
+
+  function automatic bit record_stale(input int p, input logic [`TRO_PSN_W-1:0] base);
+    logic [`TRO_PSN_W-1:0] oldest;
+    oldest = recent_low[p][RECENT_SAMPLES-1];
+    return int'(`TRO_PSN_W'(base - oldest)) <= int'(`TRO_PSN_W'(next_psn[p] - oldest));
+  endfunction
+
+  task automatic forget_recent_low(input int p, input logic [`TRO_PSN_W-1:0] low);
+    for (int i = 0; i < RECENT_SAMPLES; i++) recent_low[p][i] = low;
+  endtask
+
+  task automatic sample_recent_low();
+    for (int p = 0; p < PATHS; p++) begin
+      for (int i = RECENT_SAMPLES - 1; i > 0; i--) recent_low[p][i] = recent_low[p][i-1];
+      recent_low[p][0] = psn_low[p];
+    end
+  endtask
+
+  function automatic bit other_usable(input int current);
+    for (int p = 0; p < PATHS; p++) if (p != current && usable(p)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int entries_of(input int p);
+    int count;
+    count = 0;
+    for (int e = 0; e < REPLAY_ENTRIES; e++) if (data_used[p][e]) count++;
+    return count;
+  endfunction
 
   // Replay buffer
 
@@ -449,6 +881,7 @@ module tro_link_partner_bfm
       x++;
     end
     restarts++;
+    enter_down(p);
     mode[p] = MODE_RESTART;
     epoch_tx[p] = !epoch_tx[p];
     restart_req[p] = 1'b1;
@@ -476,11 +909,15 @@ module tro_link_partner_bfm
       q = records[i].path;
       if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
       if (record_blind[q]) continue;
-      // The base may trail the next PSN by a full window of 64, never lead it
-      if (psn_newer(records[i].base, next_psn[q]))
-        protocol_error($sformatf(
-                       "path %0d: ACK base %0d beyond next PSN %0d", q, records[i].base, next_psn[q]
-                       ));
+      if (!record_current(q, records[i].base)) begin
+        if (record_stale(q, records[i].base) || !psn_newer(records[i].base, next_psn[q]))
+          stale_records++;
+        else
+          protocol_error($sformatf(
+                         "path %0d: ACK base %0d beyond next PSN %0d", q, records[i].base, next_psn[q]
+                         ));
+        continue;
+      end
       x = psn_low[q];
       while (x != next_psn[q]) begin
         if (psn_open[q][x]) begin
@@ -491,6 +928,7 @@ module tro_link_partner_bfm
             home = psn_home[q][x];
             entry = psn_entry[q][x];
             psn_open[q][x] = 1'b0;
+            timeout_run[q] = 0;
             if (data_used[home][entry] && data_gen[home][entry] == psn_gen[q][x])
               free_data(home, entry);
           end
@@ -502,7 +940,7 @@ module tro_link_partner_bfm
     foreach (records[i]) begin
       q = records[i].path;
       if (q == NO_PATH || mode[q] != MODE_UP || records[i].epoch != epoch_tx[q]) continue;
-      if (record_blind[q] || !records[i].nak) continue;
+      if (record_blind[q] || !records[i].nak || !record_current(q, records[i].base)) continue;
       x = records[i].base;
       if (psn_in_use(
               q
@@ -534,6 +972,7 @@ module tro_link_partner_bfm
       if (timer[p] >= REPLAY_TIMEOUT) begin
         timeouts++;
         timeouts_since[p]++;
+        timeout_run[p]++;
         x = psn_low[p];
         while (x != next_psn[p]) begin
           if (psn_open[p][x]) lose_entry(p, x);
@@ -660,7 +1099,7 @@ module tro_link_partner_bfm
       rx_psn_low[p] = word[`TRO_LS_PSN_LOW];
     rx_psn_low_valid[p] = 1'b1;
 
-    if (!ls_newest_valid || counter_newer(
+    if (!ls_newest_valid || counter == ls_newest || counter_newer(
             counter, ls_newest
         ) || carried_restart || word[`TRO_LS_INIT]) begin
       ls_newest = counter;
@@ -670,6 +1109,7 @@ module tro_link_partner_bfm
         partner_tx_state[q] = word[q*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W];
         partner_restart[q] = word[q*`TRO_LS_PATH_W+`TRO_LS_RESTART];
       end
+      apply_park_word(counter);
     end else if (counter != ls_newest) begin
       stale_words++;
     end
@@ -776,6 +1216,8 @@ module tro_link_partner_bfm
     logic [`TRO_LS_COUNTER_W-1:0] counter;
     bit credit_fresh;
 
+    // A parked receiver is off
+    if (mode[p] == MODE_STANDBY) return;
     ok = hard_decode(block, frame, corrected);
     blocks_received++;
     corrected_bits += corrected;
@@ -801,6 +1243,7 @@ module tro_link_partner_bfm
           h.ack_nak, h.credit_vc, h.credit_count, frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W],
           frame[`TRO_PAYLOAD_LSB+`TRO_CTL_INFO_LSB+:64]);
     if (rx_loss_taken(p, h)) return;
+    for (int q = 0; q < POSITIONS; q++) partner_degraded[q] = h.rx_health[q];
 
     control = h.kind == `TRO_KIND_CONTROL;
     content = frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W];
@@ -872,6 +1315,10 @@ module tro_link_partner_bfm
       end else begin
         outcome = offer_to_store(h, payload);
         if (outcome != BEYOND) mark_received(p, h.psn);
+        if (outcome == STORED) begin
+          stored_path[h.vc][h.bsn] = p;
+          stored_at[h.vc][h.bsn] = cycle;
+        end
       end
     end
     settle_window(p);
@@ -885,7 +1332,8 @@ module tro_link_partner_bfm
     for (int q = 0; q < POSITIONS; q++) begin
       p = path_of_position(q);
       if (p == NO_PATH) continue;
-      fields[q*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] = mode[p] == MODE_UP ? `TRO_TX_UP : `TRO_TX_DOWN;
+      fields[q*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] = tx_state_of(p);
+      fields[q*`TRO_LS_PATH_W+`TRO_LS_PARK] = park_intent(p);
       fields[q*`TRO_LS_PATH_W+`TRO_LS_RESTART] = mode[p] == MODE_RESTART && restart_req[p];
     end
     fields[`TRO_LS_INIT] = requesting;
@@ -1066,7 +1514,8 @@ module tro_link_partner_bfm
       stall_empty++;
     end
 
-    if (!replay && usable(p) && new_flit_path[p] && psn_in_use(p) < WINDOW - 1) begin
+    if (!replay && usable(p) && new_flit_path[p] && psn_in_use(p) < WINDOW - 1 &&
+        new_flit_turn(p)) begin
       entry = free_entry(p);
       vc = may_send(1) ? 1 : may_send(0) ? 0 : -1;
       if (entry != NO_PATH && vc >= 0) begin
@@ -1099,7 +1548,7 @@ module tro_link_partner_bfm
     h.credit_vc = credit_toggle[p];
     h.credit_count = credit_grant(int'(credit_toggle[p]));
     credit_toggle[p] = !credit_toggle[p];
-    h.rx_health = '0;
+    h.rx_health = rx_health_bits();
 
     if (data) begin
       content = payload;
@@ -1159,10 +1608,13 @@ module tro_link_partner_bfm
       end
     end
     if (damage == DAMAGE_CRC) frame[`TRO_PAYLOAD_LSB] = !frame[`TRO_PAYLOAD_LSB];
+    if (damage == DAMAGE_SOFT_POISON) poison(p, frame);
     tx_block[p] = encode(frame);
     if (damage == DAMAGE_LINE)
       for (int i = 0; i < BLOCK_W; i += 32) tx_block[p][i+:32] = tx_block[p][i+:32] ^ $urandom;
     if (damage == DAMAGE_MISCORRECT) miscorrect(tx_block[p], frame);
+    tx_rel_valid[p] = damage == DAMAGE_SOFT || damage == DAMAGE_SOFT_POISON;
+    if (tx_rel_valid[p]) soft_damage(p);
     tx_block_valid[p] = 1'b1;
   endtask
 
@@ -1206,10 +1658,68 @@ module tro_link_partner_bfm
       miscorrections_checked++;
   endtask
 
+  // Soft-path damage: the loaded pattern flips hard bits and gives
+  // reliabilities, which the bench puts on the line beside the block's beats
+  task automatic load_soft_pattern(input string path);
+    foreach (soft_pattern[i]) soft_pattern[i] = SOFT_PATTERN_END;
+    $readmemh(path, soft_pattern);
+    soft_pattern_size = 0;
+    while (soft_pattern_size < SOFT_PATTERN_MAX && soft_pattern[soft_pattern_size] != SOFT_PATTERN_END)
+      soft_pattern_size++;
+  endtask
+
+  task automatic soft_damage(input int p);
+    int position;
+    frame_t decoded;
+    int corrected;
+    for (int i = 0; i < REL_BLOCK_W; i += 32) tx_rel[p][i+:32] = '1;
+    for (int i = 0; i < soft_pattern_size; i++) begin
+      position = `TRO_ROW_W * int'(soft_pattern[i][11:6]) + int'(soft_pattern[i][5:0]);
+      if (soft_pattern[i][15]) tx_block[p][position] = !tx_block[p][position];
+      tx_rel[p][position*`TRO_REL_W+:`TRO_REL_W] = soft_pattern[i][14:12];
+    end
+    soft_damages++;
+    if (soft_pattern_size != 0 && !hard_decode(tx_block[p], decoded, corrected)) soft_escalations++;
+  endtask
+
+  // Header and link-state fields that would do harm if the receiver took
+  // them from a soft-decoded flit: an ACK record of path poison_path that
+  // covers PSNs not yet received, credits far beyond the store, PSN_LOW far
+  // ahead of this path's next PSN and RESTART for this path's position
+  localparam int POISON_BASE_AHEAD = 2;
+  localparam logic [`TRO_ACK_MAP_W-1:0] POISON_MAP = 8'hfe;
+  localparam int POISON_CREDIT_AHEAD = 200;
+  localparam int POISON_PSN_LOW_AHEAD = 40;
+
+  task automatic poison(input int p, inout frame_t frame);
+    header_t h;
+    logic [`TRO_LINK_STATE_W-1:0] word;
+    h = unpack_header(frame[`TRO_HDR_W-1:0]);
+    h.ack_path = `TRO_POSITION_W'(position_cfg[poison_path]);
+    h.ack_epoch = rx_epoch[poison_path];
+    h.ack_base = rx_base[poison_path] + `TRO_PSN_W'(POISON_BASE_AHEAD);
+    poison_base = h.ack_base;
+    h.ack_nak = 1'b0;
+    h.ack_chunk = '0;
+    h.ack_map = POISON_MAP;
+    h.credit_vc = 1'b0;
+    h.credit_count = credit_grant(0) + `TRO_CREDIT_W'(POISON_CREDIT_AHEAD);
+    word = frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W];
+    word[position_cfg[p]*`TRO_LS_PATH_W+`TRO_LS_RESTART] = 1'b1;
+    word[`TRO_LS_PSN_LOW] = next_psn[p] + `TRO_PSN_W'(POISON_PSN_LOW_AHEAD);
+    frame[`TRO_HDR_W-1:0] = pack_header(h);
+    frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W] = word;
+    frame = seal_frame(frame);
+  endtask
+
   task automatic transmit(input int p, output logic valid, output logic [`TRO_BEAT_W-1:0] beat);
     valid = 1'b0;
     beat  = '0;
     if (!path_enable[p]) return;
+    if (mode[p] == MODE_STANDBY || power_wait[p] != 0) begin
+      restart_stream(p);
+      return;
+    end
 
     if (tx_presented[p] && m_tx_ready[p]) begin
       if (tx_position[p] != 0) begin
@@ -1331,7 +1841,10 @@ module tro_link_partner_bfm
 
       // A variable bound keeps the simulator from copying the path loop
       for (int p = 0; p < path_total; p++) begin
-        if (rx_lock_seen[p] && !rx_lock[p] && mode[p] == MODE_UP) begin
+        // A drained path loses lock when the block parks first, and parks
+        // on the block's next word
+        if (rx_lock_seen[p] && !rx_lock[p] && mode[p] == MODE_UP &&
+            park_state[p] != PARK_DRAINED) begin
           lock_losses++;
           go_down(p);
         end
@@ -1341,6 +1854,7 @@ module tro_link_partner_bfm
       apply_records();
       run_timers();
       update_link_state();
+      power_step();
       if (!hold_release) for (int vc = 0; vc < VCS; vc++) release_in_order(vc);
 
       for (int p = 0; p < path_total; p++) begin

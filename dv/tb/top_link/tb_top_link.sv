@@ -297,6 +297,10 @@ module tb_top_link;
   bit pt_new_flits[BUNDLES][POSITIONS];
   bit pt_blind[BUNDLES][POSITIONS];
   bit pt_hold[BUNDLES];
+  // The block's LEADER bits, which the partners take inverted
+  logic [BUNDLES-1:0] block_leader = '0;
+  // A partner reset alone, on top of rst_n
+  logic [BUNDLES-1:0] partner_rst_n = '1;
   bit pt_signal[BUNDLES][POSITIONS];
   bit pt_up[BUNDLES];
   bit pt_idle[BUNDLES];
@@ -323,7 +327,7 @@ module tb_top_link;
         .BUNDLE(b)
     ) u_partner (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (rst_n && partner_rst_n[b]),
         .m_tx_valid       (pt_tx_valid[b]),
         .m_tx_ready       (pt_tx_ready[b]),
         .m_tx_data        (pt_tx_data[b]),
@@ -362,6 +366,7 @@ module tb_top_link;
     always @(negedge clk) begin
       u_partner.bundle_cfg   = b;
       u_partner.hold_release = pt_hold[b];
+      u_partner.leader       = !block_leader[b];
       for (int i = 0; i < POSITIONS; i++) begin
         u_partner.path_enable[i]   = pt_enable[b][i];
         u_partner.position_cfg[i]  = pt_position[b][i];
@@ -499,7 +504,9 @@ module tb_top_link;
         if (port_errors <= 5) $display("ERROR cycle %0d: control output unknown", cycle);
       end
       for (int p = 0; p < PATHS; p++) begin
+        // The stream ends, beat or no beat, in the cycle the power request falls
         if (m_tx_valid_q[p] && !m_tx_ready_q[p] &&
+            !(!m_tx_valid[p] && phy_pwr_req_q[p] && !phy_pwr_req[p]) &&
             (!m_tx_valid[p] ||
              m_tx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W] != m_tx_data_q[p*`TRO_BEAT_W+:`TRO_BEAT_W])) begin
           port_errors++;
@@ -555,6 +562,7 @@ module tb_top_link;
     leader = '0;
     for (int b = 0; b < BUNDLES; b += 2) leader[b] = 1'b1;
     reg_write(REG_LEADER, leader);
+    block_leader = leader[BUNDLES-1:0];
     reg_write(REG_IRQ_ENABLE, 32'hff);
     for (int p = 0; p < PATHS; p++)
       if (path_used[p]) reg_write(reg_path_cfg(p), path_cfg_value(1'b0, path_bundle[p], path_position[p]));
