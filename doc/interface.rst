@@ -173,7 +173,12 @@ The receive ports have no ready signal. A beat with ``s_rx_valid`` high is
 taken in the cycle it is presented, or ignored where this document says so.
 A transmit beat moves when ``m_tx_valid`` and ``m_tx_ready`` are both high.
 While ``m_tx_valid`` is high and ``m_tx_ready`` is low, ``m_tx_data`` holds
-its value and ``m_tx_valid`` stays high.
+its value and ``m_tx_valid`` stays high. The one exception is the end of a
+path's stream: in the cycle in which ``phy_pwr_req`` of the path falls (the
+path goes DOWN or STANDBY), ``m_tx_valid`` falls with it whatever
+``m_tx_ready`` is, and the beat that was offered is dropped. A parking path
+sends only control flits by then, and a path that goes DOWN replays its open
+flits elsewhere, so nothing is lost.
 
 The APB slave has no wait states. In the access phase (``s_apb_psel`` and
 ``s_apb_penable`` high) ``s_apb_pready`` is high, so a transfer always takes
@@ -257,6 +262,13 @@ figures assume this map. It was chosen by a sweep of the quantiser step and
 of the decoder's channel-value map on the reference model: steps from a
 sixth to a fifth of the amplitude with the map 2r+1 gave the lowest frame
 error rates, and the coarser quarter step lost about a factor of two.
+
+The PHY delivers blocks at the line rate, one every 10.3 cycles on average,
+and never two within 8 cycles. Over any run, the first beats of k+1
+consecutive blocks of a path span at least 9k-8 cycles, so blocks can follow
+every 8 cycles for at most nine blocks before the average rate takes over.
+Link receive's two frame buffers rely on this bound (see its part of the unit
+interfaces document).
 
 Alignment markers
 ~~~~~~~~~~~~~~~~~
@@ -1183,6 +1195,12 @@ answering, or running when it is neither.
        the initialization discards. The flit that ends answering is applied
        first and then taken as data.
 
+When an end initializes a bundle, and at a bundle timeout, it also closes
+every open PSN entry of the bundle's paths, without replaying them, and
+``PSN_LOW`` of each of those paths moves to its next PSN. The partner's
+receive window then moves past the closed PSNs, as it does after a replay on
+another path. The PSN numbering goes on, so no restart exchange is needed.
+
 A partner that is really reset again keeps requesting until it is answered,
 so the guard only delays a genuine second initialization. An ``INIT`` that
 arrives while a block of the bundle is pending is ignored for the same
@@ -1283,14 +1301,16 @@ a worse path. It is updated once for each block that the path's hard decoder
 finishes::
 
     x = corrected + E * escalated + N * naks + T * timeouts
-    H = min(65535, H - (H >> S) + x)
+    H = min(65535, H - ((H + 2^S - 1) >> S) + x)
 
 where corrected is the block's corrected bit count, escalated is 1 when the
 block failed its residual check, naks is the number of NAK records that this
 end set for the path since the last update, timeouts is the number of replay
 timer expiries of the path since the last update, and S, E, N and T come from
-``HEALTH_CFG``. In steady state H is about 2^S times the mean of x. A path
-that receives no blocks keeps its figure.
+``HEALTH_CFG``. In steady state H is about 2^S times the mean of x. The decay
+is rounded up, so blocks with x = 0 bring H down to zero. With S = 6, for
+example, a figure of 63 falls by 1 a block and is zero after 63 clean blocks.
+A path that receives no blocks keeps its figure.
 
 Own view and partner view
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1568,10 +1588,8 @@ Registers
 
 The register block is an APB3 slave with 12-bit byte addresses and 32-bit
 registers on word addresses. ``sw/tro_regs.h`` gives the same map as C
-macros. Every register of the map is built. Most of the units that drive
-the status fields and counter events, and that use the settings, are not
-built yet, so in today's top those fields read zero and those counters do not
-move.
+macros. Every register of the map is built, and the units that drive its
+status fields and counters are joined at the top.
 
 Access rules
 ~~~~~~~~~~~~
@@ -2212,7 +2230,7 @@ low in the cycle after the last one clears.
      - A flit is discarded at release
    * - 2
      - ``BUNDLE_TIMEOUT``
-     - A bundle timeout discards flits
+     - A bundle times out, also when it has no flit to discard
    * - 3
      - ``PATH_DOWN``
      - A path enters DOWN from another state

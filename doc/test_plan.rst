@@ -74,9 +74,26 @@ planned, and its status changes as the tests land.
        and replay, short bundles, lost ACKs and miscorrection, wrap and tail
        loss, duplicates, credits and backpressure, reset, restart and
        position change, throughput, random
-   * - Other top-level tests (soft path, bad path, low load, registers)
+   * - Other top-level tests (soft path, bad path, low load)
      - planned
      -
+   * - Register and control tests at the top (``top_link`` seeds 60 to 66)
+     - runs
+     - Every address of the map read after reset and after a second reset,
+       reset values, read-only, counter and write-one-to-clear writes,
+       unmapped and unaligned addresses, refused writes, an access in the
+       first cycle after reset, path and bundle status while running,
+       counter saturation, and every interrupt raised by its event, seen on
+       ``irq`` only when enabled and cleared. ``OVER_CREDIT`` needs a
+       partner that skips 300 BSNs, and only the rising power timeout is
+       driven. The park flags, ``PARKED`` and a nonzero health figure are
+       not driven, because the partner model neither parks nor adds noise
+       here. Seed 63 fails and is listed in ``dv/known_failures``.
+   * - Register header (``dv/model/tests/test_register_header.py``)
+     - runs
+     - Addresses, reset values, field positions, interrupt bits, counter
+       indices and state codes of ``sw/tro_regs.h`` against the register
+       map of the interface specification
    * - Formal proofs
      - runs outside CI
      - Flit store at 16 slots and a window of 4 (``make formal``); the
@@ -330,25 +347,32 @@ a cover for the case.
      - protocol model (messages)
      - planned
    * - PM-1
-     - ``top_reset``: one path of a bundle restarts, then one end is reset
-       alone. The partner's ``INIT_ACK`` from the first initialization must
-       be gone once every path is DOWN, and the new ``INIT`` is answered.
+     - ``init_ack_cleared`` (``top_link`` seed 63): one path of the bundle
+       restarts, then the partner alone is reset twice, the second time
+       while this end still answers the first initialization. With every
+       path DOWN the block must no longer show ``ANSWERING``, and the new
+       ``INIT`` is answered.
      - protocol model (messages)
-     - planned
+     - fails in ``top_link`` seed 63: the ``ANSWERING`` and answer checks
+       pass, but ``INIT_DISCARD`` counts only the flits the initialization
+       discards from the flit store, not those freed from replay data
+       entries
    * - PM-2
-     - ``top_reset``: one end is reset alone while one of its flits waits in
-       the partner's soft decoder, and another path of the bundle restarts
-       first. The partner initializes only after the block's result, which
-       must not be stored in the fresh reorder window.
+     - ``init_after_soft_result`` (``top_link`` seed 64): the partner alone
+       is reset while a block of path 0 is in soft decoding here, and path
+       1, held in its restart exchange, brings the new ``INIT`` first. New
+       flits then run past the old BSNs, so a late result in the fresh
+       reorder window would be delivered in place of a new flit.
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 64
    * - PM-3
-     - ``top_reset``: a control flit sent before the partner initialized
-       the bundle arrives after ``INIT_ACK`` on a skewed path. Its credit
-       count must not raise the fresh count, and no flit is sent beyond
+     - ``stale_credit`` (``top_link`` seed 65): the block alone is reset,
+       and path 1 into it runs 96 beats behind path 0, so control flits the
+       partner sent before it initialized arrive after ``INIT_ACK``. The
+       partner then holds its releases, and no flit may go beyond its
        credit.
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 65
 
 Sign-off checks
 ---------------

@@ -81,7 +81,7 @@ sections after it fix what each group carries and when.
    * - ``tro_multipath_sched``
      - Grants from the switch and replay requests in, descriptors and replays per path out, wake requests.
    * - ``tro_path_manager``
-     - Configuration, PHY power handshake, health and drain inputs, path states and weights, restart and epoch control, link-state content, bundle initialization.
+     - Configuration, PHY power handshake, health and drain inputs, the ACK records of every link receive, path states and weights, restart and epoch control, link-state content, bundle initialization.
    * - ``tro_csr``
      - APB slave, configuration out, status and counter events in, ``irq``.
 
@@ -112,10 +112,26 @@ The path manager drives these signals for every path, from registers. The one ex
 
 The top derives ``path_flush`` of path p from ``bundle_init`` and ``bundle_flush`` of its bundle.
 
+Health events
+~~~~~~~~~~~~~
+
+The path manager folds each path's verdicts (``verdict_*``), ``stat_nak_sent`` of its link receive and ``stat_timeout`` of its replay buffer into the health figure. It also sees every ACK record that link receive hands to the replay buffers (``ack_valid`` and ``ack_rec``, one per bundle position), and reads only their epoch and base.
+
+The replay timer expiries of a path are counted in a run. The run ends, and its count returns to zero, when the path goes DOWN or when the path sees an ACK. An ACK for path p is a record for p's bundle position from any link receive of the bundle, with p's transmit epoch and a base newer than the base of the last such record (zero after a restart of p), in a cycle in which p's ``window_empty`` is low. A record that repeats the base acknowledges nothing new, so the records of a partner whose window is stuck do not end the run. An older base is remembered without ending the run, because a timeout or a flush can move the partner's base by 64 or more at once, and it must not hide the ACKs that follow. Once the count reaches ``DOWN_TIMEOUTS`` the path goes DOWN. For example, with the default of 4, a path that still gets new flits but delivers none of them goes DOWN at its fourth expiry, about 4,800 cycles after its last ACK.
+
+Clock gates
+~~~~~~~~~~~
+
+The path manager stops a slice's clock (``slice_clock_enable`` low) only while the path is STANDBY with no pending block, and only from the 32nd cycle after it entered STANDBY with ``path_restart`` high. Every unit of the slice presents nothing on its outputs while restarted, and the transfers that a restart lets finish (a granted store read, a store write already requested and its commit) must end within those 32 cycles. So every slice output that ungated logic reads (valids, requests, readies of taken transfers and event pulses) is already low when the clock stops, and the slice holds these low values while it is stopped. Nothing is counted twice, and the top masks nothing. Events sent to a stopped slice are lost, which is safe because a parked path has no data entry in use, no open PSN entry and no pending block. The clock runs again from the cycle in which the path leaves STANDBY, and through every reset.
+
+A soft decoder's clock runs while the decoder is busy or is offered a load, and an idle decoder has its output valid low. The top's checker (``tro_top_chk``) asserts both rules for every slice and decoder.
+
 Link receive
 ~~~~~~~~~~~~
 
 A hard-decoded frame whose CRC passes and whose ``KIND`` is 0 or 1 is taken. Link receive streams the payload of every frame whose header shows a data flit into a flit store slot while the final pass runs, and holds two frames against the store's write wait. A frame that fails its checks, or turns out not to be a data flit, is committed with ``keep`` low. After the commit outcome it marks the PSN of a data flit whose epoch is ``rx_epoch``, while ``rx_enable`` is high and the outcome is not beyond credit. A data flit that arrives while ``bundle_running`` is low is committed with ``keep`` low and counted with ``stat_duplicate`` low and ``stat_beyond`` low.
+
+Link receive raises ``m_wr_req`` in the cycle after beat 0 of a data frame, or in cycle G + 5 of the previous grant when a frame is already waiting. A payload buffer is free again once its frame has been granted, and the next frame but one needs it at its beat 0. If every grant comes as late as the store's round robin allows (nine cycles after the previous grant when the request is raised by G + 7, and otherwise nine cycles after the request), frame n of a back-to-back run is granted 10 + n cycles after its beat 0. Two buffers therefore hold a run of nine frames at 8-cycle spacing, and in general the beat 0s of any k + 1 consecutive frames must span at least 9k - 8 cycles. At the average of one block in 10.3 cycles the wait falls back to 10 cycles after a run. The link receive testbench checks runs of one to nine frames with every grant this late, and a long stretch at the average rate. A bound of nine cycles counted from each request alone would allow one grant in 14 cycles, which no number of buffers can absorb at line rate.
 
 Each taken hard-decoded flit gives, in one cycle and from registers:
 
@@ -126,12 +142,12 @@ An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit
 
 A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
 
-``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` follows ``rx_enable``, and link transmit sends a position's record only while it is set. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
+``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` follows ``rx_enable``, and link transmit sends a position's record only while it is set. A PSN takes several cycles from arrival to the map (the store outcome, then a four-cycle fold), so the NAK bit is held while the base PSN's own mark is on that way. Otherwise a control flit's next PSN, or a soft event that ends the pending state, would raise the NAK for a PSN that has just been received. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer. The multipath scheduler offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
+Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer. Its ``s_desc_ready`` is formed from its own registers and ``s_replay_valid`` alone, never from ``s_desc_valid`` or ``s_desc``, because the multipath scheduler offers a new flit only to a path whose ready is high. The multipath scheduler also offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
@@ -141,12 +157,16 @@ The replay buffer owns the path's data RAM. Copies are written in the cycle they
 
 A marked entry raises ``m_replay_req`` with its reference and descriptor, held until ``m_replay_grant``. The grant comes in the cycle a link transmit takes the replay. The entry is then in flight again and is not requested until it is marked again. ``m_free_valid`` pulses with the descriptor of every data entry freed by an ACK.
 
+A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. ``PSN_LOW`` then moves to ``next_psn``, and the PSN numbering goes on, so the partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit.
+
 ``room_new`` is high when a data entry is free and at least two PSN entries are free. ``room_replay`` is high when a PSN entry is free. ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
 
 Multipath scheduler and switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle, with the path chosen for it. An offer may be withdrawn, and made again to another path, in a cycle in which its path is no longer usable, its ``room_new`` is low, a replay waits for that path, or its bundle is dropped. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
+The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle and shows it to a path only in a cycle in which that path can take it: the path is usable, its ``room_new`` and ``s_desc_ready`` are high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit that holds two flits never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
+
+The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores.
 
 The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
 
@@ -158,7 +178,9 @@ Flit store
 Soft decoding
 ~~~~~~~~~~~~~
 
-The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
+The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC, was kept and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
+
+The soft flit check keeps a data flit only while the bundle of its path is running. It registers ``bundle_running``, so it sees the bundle state one cycle late. The path manager's same-cycle exception for the flit that ends answering does not matter here, because a soft-decoded flit never ends answering. A data flit whose bundle is not running when it reaches the head of the check is not written to the store. A flit whose bundle stops running before its slot is granted is written and committed with ``keep`` low, and the bundle state is not looked at again after the grant. Either way the event has ``TRO_SOFT_DATA`` clear, so the PSN stays open and the sender replays the flit. Link receive marks a hard-decoded flit that it holds back for the same reason. The two differ on purpose: a soft result can arrive after the partner has finished the initialization, and only a hard-decoded flit can end answering, so a soft-decoded data flit dropped while this end still answers may be a live flit that must be sent again.
 
 Write and read ports of the flit store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
