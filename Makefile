@@ -35,7 +35,8 @@ TOPS_top := tro_top
 
 # Units whose mutants run in CI, added when the unit's own tests pass
 MUTANT_UNITS := tro_common tro_rx_adapter tro_pc_encoder tro_hard_decoder tro_csr tro_flit_store \
-  tro_replay_buffer tro_soft_decoder
+  tro_replay_buffer tro_soft_decoder tro_link_rx tro_link_tx tro_multipath_sched tro_switch_sched \
+  tro_esc_queue tro_path_manager
 
 # Simulators a bench runs in: the team simulator and Verilator
 SIMULATORS := sim verilator
