@@ -74,9 +74,16 @@ planned, and its status changes as the tests land.
        and replay, short bundles, lost ACKs and miscorrection, wrap and tail
        loss, duplicates, credits and backpressure, reset, restart and
        position change, throughput, random
-   * - Other top-level tests (soft path, bad path, low load)
-     - planned
-     -
+   * - Soft-path tests at the top (``top_link`` seeds 20 to 27)
+     - runs
+     - Escalated block in order, queue overflow, a path lost during soft
+       decoding, soft miscorrection, soft failure, ignored fields of
+       soft-decoded data and control flits, NAK held while a block is pending
+   * - Health and power tests at the top (``top_link`` seeds 40 to 47)
+     - runs
+     - Bad path with noise both ways and in each direction, low load with
+       consolidation and wake, leader choice, drain with a lost replay, the
+       only alternate parked, the last usable path lost
    * - Register and control tests at the top (``top_link`` seeds 60 to 66)
      - runs
      - Every address of the map read after reset and after a second reset,
@@ -277,11 +284,11 @@ a cover for the case.
    * - DR-3
      - ``top_low_load`` with both ends at low load
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seeds 43 and 44
    * - DR-4
      - ``top_low_load`` with a park word forced through the soft decoder
      - protocol model (messages)
-     - planned
+     - partly: ``top_link`` seed 27 ignores a soft-decoded control flit's link-state word; no test forces a park word through the soft decoder
    * - DR-5
      - Link receive: last data flit with a bad CRC, then control flits
      - protocol model (messages)
@@ -306,11 +313,11 @@ a cover for the case.
    * - DR-10
      - ``top_throughput``, escalations without path stalls
      -
-     - planned: ``top_link`` seed 12 measures throughput, but no top-level test escalates yet
+     - partly: ``top_link`` seeds 21 and 25 escalate and overflow while the other paths run; no escalation under full line load
    * - DR-11
      - ``top_throughput`` with soft results under full line load
      -
-     - planned
+     - partly: soft results reach the store in ``top_link`` seeds 20 to 27, at the line rate of one bundle
    * - DR-12
      - Flit store: nine writers with one group full
      -
@@ -318,17 +325,17 @@ a cover for the case.
    * - DR-13
      - Hard decoder: escalation copy overrun by a burst
      -
-     - runs in ``hard_decoder``; the NAK side is planned
+     - runs in ``hard_decoder``; refusals and abandoned copies answered by a NAK run in ``top_link`` seed 21
    * - SR-1
      - Link receive: soft-decoded flit with an old ACK record, credits and
        link-state word
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seeds 24 and 27
    * - SR-2
      - ``top_low_load`` with a drain while the path's data is replayed
        elsewhere
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 45
    * - SR-3
      - ``top_reset``, one end reset alone with its counter behind
      - protocol model (messages)
@@ -341,11 +348,11 @@ a cover for the case.
    * - SR-5
      - ``top_bad_path`` with noise in one direction only
      -
-     - planned
+     - runs in ``top_link`` seeds 41 and 42
    * - SR-6
      - Link receive: later PSN while a block waits for a queue entry
      - protocol model (messages)
-     - planned
+     - runs in ``top_link`` seed 25
    * - PM-1
      - ``init_ack_cleared`` (``top_link`` seed 63): one path of the bundle
        restarts, then the partner alone is reset twice, the second time
