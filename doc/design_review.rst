@@ -41,7 +41,7 @@ First review
        one update.
      - protocol model (replay pipeline), protocol model (messages),
        ``replay_buffer`` bench (duplicate NAK records in one cycle, a NAK
-       next to the timer expiry, generation reuse)
+       next to the timer expiry, generation reuse; directed in seeds 4 and 5)
    * - DR-2
      - A one-path bundle loses a flit, or its only alternate path is down.
        There is no other path to replay on and the bundle stops. When the
@@ -53,14 +53,17 @@ First review
        wake when the last usable path fails. The bundle timeout runs only
        while no path is usable or waking.
      - protocol model (messages), ``top_link`` seed 5 (a one-path bundle
-       with losses, a two-path bundle whose alternate is down)
+       with losses, a two-path bundle whose alternate is down), seed 46 (the
+       only alternate parked) and seed 47 (the last usable path lost while
+       others are parked), ``replay_buffer`` seed 6 (marks across a restart)
    * - DR-3
      - At low load each end drains a different path. Parking needs both
        sides, so nothing parks and both paths stay drained and powered.
      - Missed low-load target, stuck state
      - One leader end per bundle chooses the path. The follower agrees or
        stays up. An unagreed drain returns to ACTIVE after its limit.
-     - protocol model (messages)
+     - protocol model (messages), ``top_link`` seeds 43 (both ends at low
+       load) and 44 (the two ends' figures favour different paths)
    * - DR-4
      - A park and drained word goes through a soft decoder and arrives after
        the partner has already cancelled. Both sides look parked and the
@@ -124,7 +127,8 @@ First review
      - Replay sizing requirement missed
      - 32 data entries with a 64-entry PSN window, whole-window maps, and a
        replay timer above the round trip plus the longest hold.
-     - not covered yet: no top-level test holds a block in soft decoding
+     - ``top_link`` seeds 22 and 25 hold blocks in soft decoding while the
+       path's later PSNs flow; no test measures stalls at full line load
    * - DR-11
      - Soft results were to enter a path's link receive, which never has an
        8-cycle gap at line rate. The decoder holds its block for ever and the
@@ -132,8 +136,8 @@ First review
      - Hang of the soft path, false path down
      - A second flit check on the soft decoders' output writes the flit store
        directly and gives link receive a one-cycle event.
-     - not covered yet: the soft flit check is built, but no top-level test
-       escalates a block
+     - ``top_link`` seeds 20 to 27 (soft results written by the soft flit
+       check, with the line running)
    * - DR-12
      - With one store group full every write starts in the other, so the
        ninth writer waits nine cycles, not four. A one-frame buffer in link
@@ -150,7 +154,8 @@ First review
      - A copy that cannot finish in time is abandoned and counted as an
        overflow, which is NAKed.
      - ``hard_decoder`` bench (hold slot overwritten during a copy and
-       before an answer); the NAK side is not covered yet
+       before an answer), ``top_link`` seed 21 (refused and abandoned copies
+       NAKed and replayed)
 
 Second review
 -------------
