@@ -80,6 +80,7 @@ module tb_link_rx;
   logic stat_flit_rx;
   logic stat_duplicate;
   logic stat_beyond;
+  logic stat_idle_discard;
   logic [2:0] pending_count;
 
   tro_link_rx dut (
@@ -129,6 +130,7 @@ module tb_link_rx;
       .stat_flit_rx      (stat_flit_rx),
       .stat_duplicate    (stat_duplicate),
       .stat_beyond       (stat_beyond),
+      .stat_idle_discard (stat_idle_discard),
       .pending_count     (pending_count)
   );
 
@@ -504,6 +506,11 @@ module tb_link_rx;
     $display("link_rx: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "link_rx: failures");
     $finish;
+  end
+
+  // The bundle runs throughout, so no data flit is dropped for a stopped bundle
+  always @(posedge clk) begin
+    if (rst_n && stat_idle_discard) check(1'b0, "a data flit counted as dropped while its bundle runs");
   end
 
 endmodule

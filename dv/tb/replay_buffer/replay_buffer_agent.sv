@@ -81,6 +81,7 @@ module replay_buffer_agent #(
   wire                         stat_nak_received;
   wire                         stat_timeout;
   wire                         stat_replay;
+  wire [         ENTRY_W:0]    stat_flush_freed;
 
   tro_replay_buffer #(
       .ENTRIES(ENTRIES),
@@ -132,7 +133,8 @@ module replay_buffer_agent #(
       .entries_free      (entries_free),
       .stat_nak_received (stat_nak_received),
       .stat_timeout      (stat_timeout),
-      .stat_replay       (stat_replay)
+      .stat_replay       (stat_replay),
+      .stat_flush_freed  (stat_flush_freed)
   );
 
   // Reference model of the replay buffer rules
@@ -828,7 +830,10 @@ module replay_buffer_agent #(
   // A flush frees every data entry and closes every open PSN entry without
   // a mark, a timeout or an event, so PSN_LOW moves up to the next PSN
   task automatic step_flush();
+    int freed;
     flush = 1'b1;
+    freed = 0;
+    for (int e = 0; e < ENTRIES; e++) if (entry_used[e]) freed++;
     for (int e = 0; e < ENTRIES; e++) begin
       if (entry_used[e]) entry_gen[e] = (entry_gen[e] + 1) % GenSpace;
       entry_used[e] = 1'b0;
@@ -839,6 +844,8 @@ module replay_buffer_agent #(
     recompute_low();
     count_flushes++;
     next_cycle();
+    check(int'(stat_flush_freed) == freed, $sformatf(
+          "flush freed %0d data entries by its count, expected %0d", stat_flush_freed, freed));
     clear_inputs();
     settle_and_compare(0, 0, 0, 0, 0);
   endtask
