@@ -57,25 +57,30 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Soft decoding accuracy: fixed-point FER over the FER of a float decoder on unquantised line values, 10,000 blocks where that FER is near 1e-2 | at most 1.5 | 1.18 (unquantised float 0.0114, fixed 0.0134, seed 3, raw BER 0.0318); against a float decoder on the same 3-bit inputs 0.64 | `make accuracy` |
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (outcome and progress also at 24) | `make formal` |
 | Protocol models | no deadlock, ownership, data and order hold | all three run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380 and 748,812 states in 73, 27 and 71 seconds | `make model` |
-| Mutants | killed or waived with a reason | 30 rows over every unit; see `make mutants` and the CI figures below | `make mutants` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed, 2 equivalent and waived (M03, M13) | `make mutants` |
 | Line and branch coverage | 90% each | not measured on the units built since the last coverage run | `make coverage` |
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it. The whole block was synthesized at full size (`make synth`, unit `tro_top`) on the tree before the last path manager and discard-count changes; the units were synthesized alone through `make synth`'s unit targets as they were changed, so each row names the state it was measured on.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it. The whole block was synthesized at full size (`make synth`, unit `tro_top`) on the tree before the last path manager and discard-count changes. The units were synthesized alone by `make synth` on the tree as committed, except the flit store and the soft decoder, whose rows come from their own `make synth` runs just before the reset was taken out of setup timing.
 
-| Unit | Cells | Macros | Setup slack, estimate | Setup slack, timing report |
-|---|---|---|---|---|
-| Whole block, full size | 3,221,818 (839,376 um2, 606,642 registers) | 432 | -133 ps (replay buffer `next_psn` through the multipath scheduler's room to the switch scheduler's counts) | -275 ps (register read data multiplexer) |
-| Flit store | 219,148 | 24 | 30 ps | -119 ps (free-slot search) |
-| Soft decoder, one of two | 366,698 | 0 | 7 ps | 145 ps |
-| Link receive | about 40,500 | 0 | 33 ps | 118 ps |
-| Replay buffer | 31,354 | 2 | not recorded | -43 ps (ACK record ports into the first merge stage) |
-| Escalation queue | 22,417 | 8 | not recorded | 29 ps |
-| Multipath scheduler | not recorded | 0 | 9 ps | 21 ps |
-| Path manager | not recorded | 0 | 12 ps | -24 ps (path enable through the park choice) |
-| Link transmit | 46,629 | 0 | 8 ps (before this round of changes) | not recorded |
-| Switch scheduler | not recorded | 0 | 49 ps (before this round of changes) | 23 ps |
+| Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
+|---|---|---|---|---|---|
+| Whole block, full size | 3,221,818 (606,642 registers) | 432 | 839,376 | -133 ps (replay buffer `next_psn` through the multipath scheduler's room to the switch scheduler's counts) | -275 ps (register read data multiplexer) |
+| Receive adapter | 20,495 | 32 | 11,965 | 129 ps | 72 ps |
+| Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
+| Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
+| Link receive | 40,448 | 0 | 5,961 | -21 ps (frame data port into the CRC terms) | 79 ps |
+| Link transmit | 46,712 | 0 | 6,847 | 48 ps | 115 ps |
+| Replay buffer | 31,513 | 2 | 9,543 | 15 ps | -55 ps (ACK record ports into the first merge stage) |
+| Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
+| Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
+| Soft flit check | 33,100 | 0 | 4,835 | 12 ps | 200 ps |
+| Flit store | 219,148 | 24 | 96,520 | 30 ps | -119 ps (free-slot search) |
+| Switch scheduler | 80,755 | 0 | 10,562 | 60 ps | -11 ps |
+| Multipath scheduler | 5,013 | 0 | 611 | 5 ps | -10 ps (path usable to a bundle's room) |
+| Path manager | 25,603 | 0 | 3,066 | 29 ps | 20 ps |
+| Register block | 36,652 | 0 | 4,579 | 44 ps | 26 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
 
@@ -87,7 +92,7 @@ CI runs `bash .ci/run`, which installs what it needs and then runs the test comm
 make lint test elab mutants
 ```
 
-The last run from a fresh clone with an empty HOME is reported at the end of this section. The Verilator build of the whole top takes most of CI's time, so CI is over its aim of half an hour.
+The Verilator build of the whole top bench takes most of CI's time: its testbench module alone makes an 18.8 MB C++ file that one compiler process takes over half an hour to build, so CI runs for about an hour, twice its aim of half an hour. The last run from a fresh clone with an empty HOME is reported at the end of this section.
 
 | Target | What it runs |
 |---|---|
@@ -107,12 +112,14 @@ The last run from a fresh clone with an empty HOME is reported at the end of thi
 
 Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
+The last run from a fresh clone with an empty HOME gave lint 50 passed, elab 24 passed, test 257 passed and 36 failed, and mutants 29 passed and 1 failed, with the 4 known failures not counted. The 36 test failures are every Verilator seed of the top bench, because the bench's Verilator build was stopped by the build limit of one hour, which is now two hours. The top bench has therefore not run in Verilator since its soft-path, health and power and control groups were added, while all 37 of its seeds pass in the simulator. The mutant failure was M10, whose line had moved by eleven lines; its row now follows the line, and the mutant is killed when the register block's mutants run alone (`make mutants MUTANT_UNITS=tro_csr`).
+
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang and rumur must be on `PATH`.
 
 ## Known issues
 
 - Throughput is 96.75% of payload capacity over 100,000 cycles against the 98% requirement (`make throughput`; `top_link` seed 12 is listed in `dv/known_failures`). Three rounds of changes were made: shared credits go round robin over the bundles and VCs (79.1% to 85.5%), the multipath scheduler shows a new flit only to a path that can take it in that cycle (90.5%), and the bench's traffic sources now draw from generators of their own, because in the simulator the four sources had repeated one another's choices and sent 28% of their flits to one output (96.6%). What remains: link transmit sends a control flit in 10 to 35 block times a path per 10,000 cycles, where a flit taken a few cycles before its block boundary still waits for its store read (a third payload buffer or an earlier read would close this, at about 3,100 flops a path), and the flit store lends shared credits to whichever bundle and VC asks next, so 50 to 100 request credits sit unused at a partner while others stall on credit.
-- Full-size timing misses 533 MHz by 133 ps by the layout estimate and 275 ps in the timing report (`make synth`, unit `tro_top`). Two rounds of fixes were made (the flit store, soft decoder and escalation queue pipelined, then the reset taken out of setup timing before placement). The failing paths left run between units: from each replay buffer's `next_psn` through `room_new` and the multipath scheduler's `out_room` into the switch scheduler's counts, and the register block's read data multiplexer over all counters (and `s_apb_paddr` into its commit register). Alone, the flit store's timing report still shows -119 ps on its free-slot search, the replay buffer's -43 ps on its ACK record inputs and the path manager's -24 ps, and several units pass by the estimate with only 7 to 12 ps.
+- Full-size timing misses 533 MHz by 133 ps by the layout estimate and 275 ps in the timing report (`make synth`, unit `tro_top`). Two rounds of fixes were made (the flit store, soft decoder and escalation queue pipelined, then the reset taken out of setup timing before placement). The failing paths left run between units: from each replay buffer's `next_psn` through `room_new` and the multipath scheduler's `out_room` into the switch scheduler's counts, and the register block's read data multiplexer over all counters (and `s_apb_paddr` into its commit register). Alone, link receive misses by 21 ps by the estimate on its frame data input, the timing reports of the flit store (-119 ps), the replay buffer (-55 ps), the switch scheduler (-11 ps) and the multipath scheduler (-10 ps) are negative, and several units pass by the estimate with only 2 to 15 ps.
 - The bad-path share is under 10% once the path is DEGRADED (5.8% over cycles 10,000 to 20,000) but 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's far-end PHY power is a fixed delay, it has no backlog wake, and it stops sending mid-block when it parks. Its check of an ACK base beyond the next PSN now ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than before.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress. A line that goes silent but keeps its lock keeps the partner's path ACTIVE; no rule takes such a path DOWN.
@@ -124,7 +131,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The multipath scheduler breaks replay-path ties by path index, because the bundle position is not one of its ports, and it takes the highest path weight as the healthiest path. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - Some status has no register because the register block has no port for it: the receive adapter's deskew errors, the escalation queue's occupancy, the soft decoders' busy state and half-iterations, pending blocks, the switch backlog and the replay buffers' occupancy.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
-- Verilator builds of the whole top and of the soft decoder bench take many minutes (the top makes several hundred megabytes of C++), which dominates CI time.
+- The top bench has not run in Verilator since its soft-path, health and power and control groups were added (its build outran the one-hour limit of the last CI run, see Building and testing), so those 23 seeds are checked in the simulator only.
+- Verilator builds of the whole top and of the soft decoder bench take many minutes, which dominates CI time: the top bench's own module becomes one 18.8 MB C++ file that takes one compiler process over half an hour, so a CI run takes about an hour. Splitting that module's code, or lighter compiler options for it, has not been tried.
 - The RAM wrappers' checkers fire at the first clock edge before reset takes effect, so the top-level bench does not bind them; the top-level bench has no random start state for the same reason.
 - Soft decoding accuracy assumes the PHY's reliability map of the interface specification (r = min(7, floor(6·abs(y)))), chosen by a sweep on the model (`dv/model/README.rst`). A PHY with another map keeps the decoders working but not this figure.
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
