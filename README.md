@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 37 tests by seed in both simulators: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, and the protocol models' counterexamples. The throughput target is missed (see below).
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 37 tests by seed, all passing in the simulator (the 23 added last have not yet run in Verilator, see Known issues): bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, and the protocol models' counterexamples. The throughput target is missed (see below).
 
 | Part | Where | Tests |
 |---|---|---|
