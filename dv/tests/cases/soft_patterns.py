@@ -135,18 +135,19 @@ def long_candidate(rng):
     return pattern
 
 
+def candidate_batch(rng, codeword):
+    """A batch of random candidate patterns on one codeword, with both decoders' results."""
+    candidates = [long_candidate(rng) for _ in range(LONG_BATCH)]
+    hard, rel = zip(*(apply(codeword, pattern) for pattern in candidates))
+    _, verdicts, _ = product.hard_decode(np.stack(hard))
+    decoded, outcome, used, _ = soft_fixed.decode(np.stack(hard), np.stack(rel))
+    return candidates, verdicts, decoded, outcome, used
+
+
 def long_decode(rng, codewords, frames):
     """A pattern that the soft decoder clears only after several half-iterations."""
     for _ in range(LONG_TRIES):
-        candidates = [long_candidate(rng) for _ in range(LONG_BATCH)]
-        hard = []
-        rel = []
-        for pattern in candidates:
-            h, r = apply(codewords[0], pattern)
-            hard.append(h)
-            rel.append(r)
-        _, verdicts, _ = product.hard_decode(np.stack(hard))
-        decoded, outcome, used, _ = soft_fixed.decode(np.stack(hard), np.stack(rel))
+        candidates, verdicts, decoded, outcome, used = candidate_batch(rng, codewords[0])
         for k, pattern in enumerate(candidates):
             if verdicts[k] != product.ESCALATE or outcome[k] != DECODED or used[k] < LONG_MIN_HALVES:
                 continue
@@ -163,15 +164,7 @@ def long_decode(rng, codewords, frames):
 def soft_failure(rng, codewords):
     """A pattern that the soft decoder cannot clear in four iterations."""
     for _ in range(LONG_TRIES):
-        candidates = [long_candidate(rng) for _ in range(LONG_BATCH)]
-        hard = []
-        rel = []
-        for pattern in candidates:
-            h, r = apply(codewords[0], pattern)
-            hard.append(h)
-            rel.append(r)
-        _, verdicts, _ = product.hard_decode(np.stack(hard))
-        _, outcome, _, _ = soft_fixed.decode(np.stack(hard), np.stack(rel))
+        candidates, verdicts, _, outcome, _ = candidate_batch(rng, codewords[0])
         for k, pattern in enumerate(candidates):
             if verdicts[k] != product.ESCALATE or outcome[k] != FAILED:
                 continue
