@@ -483,7 +483,7 @@ module tro_esc_queue #(
   end
 
   wire [ENTRIES-1:0] busy_next = (busy_reg & ~entry_abandoned & ~entry_loaded) | entry_granted;
-  reg [COUNT_W-1:0] free_next_count;
+  reg  [COUNT_W-1:0] free_next_count;
 
   always @* begin
     free_next_count = {COUNT_W{1'b0}};

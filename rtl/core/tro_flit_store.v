@@ -266,8 +266,7 @@ module tro_flit_store #(
     end
   end
 
-  wire pulse_go_next = ((|pending_init_next) || (|pending_flush_next)) && !commit_go &&
-      !(|read_go);
+  wire pulse_go_next = ((|pending_init_next) || (|pending_flush_next)) && !commit_go && !(|read_go);
 
   // The credit unit takes the initialization from flops of its own, one per
   // bundle, because pulse_go and pulse_bundle also drive every slot of the

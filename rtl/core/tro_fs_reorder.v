@@ -329,7 +329,8 @@ module tro_fs_reorder #(
           head_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W];
           ahead_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W] + 1'b1;
           ahead_hot_reg[stream_index*WINDOW+:WINDOW] <= {
-            ahead_hot_reg[stream_index*WINDOW+:WINDOW-1], ahead_hot_reg[stream_index*WINDOW+WINDOW-1]
+            ahead_hot_reg[stream_index*WINDOW+:WINDOW-1],
+            ahead_hot_reg[stream_index*WINDOW+WINDOW-1]
           };
           head_valid_reg[stream_index] <= commit_next[stream_index] || ahead_valid[stream_index];
 

@@ -12,579 +12,578 @@ module tro_multipath_sched #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire [PATHS*`TRO_BUNDLE_ID_W-1:0]     cfg_path_bundle,
-    input  wire [BUNDLES-1:0]                    bundle_init,
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input wire [               BUNDLES-1:0] bundle_init,
 
     // Path state from the path manager and the paths
-    input  wire [PATHS*`TRO_WEIGHT_W-1:0]        path_weight,
-    input  wire [PATHS-1:0]                      path_usable,
-    input  wire [PATHS-1:0]                      path_standby,
-    input  wire [PATHS-1:0]                      room_new,
-    input  wire [PATHS-1:0]                      room_replay,
-    output wire [BUNDLES-1:0]                    out_room,
+    input  wire [PATHS*`TRO_WEIGHT_W-1:0] path_weight,
+    input  wire [              PATHS-1:0] path_usable,
+    input  wire [              PATHS-1:0] path_standby,
+    input  wire [              PATHS-1:0] room_new,
+    input  wire [              PATHS-1:0] room_replay,
+    output wire [            BUNDLES-1:0] out_room,
 
     // New flits from the switch
-    input  wire                                  s_grant_valid,
-    output wire                                  s_grant_ready,
-    input  wire [`TRO_DESC_W-1:0]                s_grant_desc,
+    input  wire                   s_grant_valid,
+    output wire                   s_grant_ready,
+    input  wire [`TRO_DESC_W-1:0] s_grant_desc,
 
     // Replay requests of marked data entries
-    input  wire [PATHS-1:0]                      s_replay_req,
-    input  wire [PATHS*`TRO_REF_W-1:0]           s_replay_ref,
-    input  wire [PATHS*`TRO_DESC_W-1:0]          s_replay_desc,
-    output wire [PATHS-1:0]                      s_replay_grant,
+    input  wire [            PATHS-1:0] s_replay_req,
+    input  wire [ PATHS*`TRO_REF_W-1:0] s_replay_ref,
+    input  wire [PATHS*`TRO_DESC_W-1:0] s_replay_desc,
+    output wire [            PATHS-1:0] s_replay_grant,
 
     // Per path: new flits and replays to link transmit
-    output wire [PATHS-1:0]                      m_desc_valid,
-    input  wire [PATHS-1:0]                      m_desc_ready,
-    output wire [`TRO_DESC_W-1:0]                m_desc,
-    output wire [PATHS-1:0]                      m_replay_valid,
-    input  wire [PATHS-1:0]                      m_replay_ready,
-    output wire [`TRO_REF_W-1:0]                 m_replay_ref,
-    output wire [`TRO_DESC_W-1:0]                m_replay_desc,
+    output wire [      PATHS-1:0] m_desc_valid,
+    input  wire [      PATHS-1:0] m_desc_ready,
+    output wire [`TRO_DESC_W-1:0] m_desc,
+    output wire [      PATHS-1:0] m_replay_valid,
+    input  wire [      PATHS-1:0] m_replay_ready,
+    output wire [ `TRO_REF_W-1:0] m_replay_ref,
+    output wire [`TRO_DESC_W-1:0] m_replay_desc,
 
     // Wake of a standby path needed for a replay
-    output wire [PATHS-1:0]                      wake_req
+    output wire [PATHS-1:0] wake_req
 );
 
-    localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
-    localparam PATH_W = `TRO_PATH_ID_W;
-    localparam WEIGHT_W = `TRO_WEIGHT_W;
-    localparam DESC_W = `TRO_DESC_W;
-    localparam REF_W = `TRO_REF_W;
+  localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
+  localparam PATH_W = `TRO_PATH_ID_W;
+  localparam WEIGHT_W = `TRO_WEIGHT_W;
+  localparam DESC_W = `TRO_DESC_W;
+  localparam REF_W = `TRO_REF_W;
 
-    // Round-robin state, signed, wide enough for eight paths of weight 31
-    localparam SCORE_W = 11;
-    localparam SUM_W = 9;
-    localparam [SCORE_W-1:0] SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
-    localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
+  // Round-robin state, signed, wide enough for eight paths of weight 31
+  localparam SCORE_W = 11;
+  localparam SUM_W = 9;
+  localparam [SCORE_W-1:0] SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
+  localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
-    // Descriptor and reference fields
-    /* verilator lint_off UNUSEDSIGNAL */
-    function [BUNDLE_W-1:0] desc_bundle;
-        input [DESC_W-1:0] desc;
-        begin
-            desc_bundle = desc[`TRO_DESC_BUNDLE];
-        end
-    endfunction
+  // Descriptor and reference fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [BUNDLE_W-1:0] desc_bundle;
+    input [DESC_W-1:0] desc;
+    begin
+      desc_bundle = desc[`TRO_DESC_BUNDLE];
+    end
+  endfunction
 
-    function [PATH_W-1:0] ref_path;
-        input [REF_W-1:0] reference;
-        begin
-            ref_path = reference[`TRO_REF_PATH];
-        end
-    endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
+  function [PATH_W-1:0] ref_path;
+    input [REF_W-1:0] reference;
+    begin
+      ref_path = reference[`TRO_REF_PATH];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // Score held to its signed range
-    function [SCORE_W-1:0] score_clamp;
-        input [SCORE_W:0] wide;
-        begin
-            if (wide[SCORE_W] != wide[SCORE_W-1]) begin
-                score_clamp = wide[SCORE_W] ? SCORE_MIN : SCORE_MAX;
-            end else begin
-                score_clamp = wide[SCORE_W-1:0];
-            end
-        end
-    endfunction
+  // Score held to its signed range
+  function [SCORE_W-1:0] score_clamp;
+    input [SCORE_W:0] wide;
+    begin
+      if (wide[SCORE_W] != wide[SCORE_W-1]) begin
+        score_clamp = wide[SCORE_W] ? SCORE_MIN : SCORE_MAX;
+      end else begin
+        score_clamp = wide[SCORE_W-1:0];
+      end
+    end
+  endfunction
 
-    // Run flag, low in reset so that no grant is taken
-    reg run_reg;
+  // Run flag, low in reset so that no grant is taken
+  reg run_reg;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            run_reg <= 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  // Path table
+  reg [BUNDLE_W-1:0] path_bundle[0:PATHS-1];
+  reg [WEIGHT_W-1:0] weight     [0:PATHS-1];
+
+  always @* begin : path_table
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      path_bundle[p] = cfg_path_bundle[p*BUNDLE_W+:BUNDLE_W];
+      weight[p] = path_weight[p*WEIGHT_W+:WEIGHT_W];
+    end
+  end
+
+  // Replay target of each requester
+  reg [PATHS*PATHS-1:0] weight_beats;
+
+  always @* begin : weight_order
+    integer p;
+    integer other;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      for (other = 0; other < PATHS; other = other + 1) begin
+        if (other == p) begin
+          weight_beats[p*PATHS+other] = 1'b1;
+        end else if (weight[p] == weight[other]) begin
+          weight_beats[p*PATHS+other] = (p < other);
         end else begin
-            run_reg <= 1'b1;
+          weight_beats[p*PATHS+other] = (weight[p] > weight[other]);
         end
+      end
     end
+  end
 
-    // Path table
-    reg  [BUNDLE_W-1:0] path_bundle [0:PATHS-1];
-    reg  [WEIGHT_W-1:0] weight      [0:PATHS-1];
+  reg [PATHS*PATHS-1:0] target_now;
+  reg [PATHS*PATHS-1:0] replay_wake;
 
-    always @* begin : path_table
-        integer p;
+  always @* begin : replay_choice
+    integer r;
+    integer p;
+    integer other;
+    reg [BUNDLE_W-1:0] bundle;
+    reg [PATH_W-1:0]   original;
+    reg [PATHS-1:0]    same;
+    reg [PATHS-1:0]    alternate;
+    reg [PATHS-1:0]    parked;
+    reg [PATHS-1:0]    best;
+    reg [PATHS-1:0]    first_parked;
+    reg [PATHS-1:0]    home;
 
-        for (p = 0; p < PATHS; p = p + 1) begin
-            path_bundle[p] = cfg_path_bundle[p*BUNDLE_W+:BUNDLE_W];
-            weight[p] = path_weight[p*WEIGHT_W+:WEIGHT_W];
+    for (r = 0; r < PATHS; r = r + 1) begin
+      bundle   = desc_bundle(s_replay_desc[r*DESC_W+:DESC_W]);
+      original = ref_path(s_replay_ref[r*REF_W+:REF_W]);
+      for (p = 0; p < PATHS; p = p + 1) begin
+        same[p] = (path_bundle[p] == bundle);
+        home[p] = same[p] && path_usable[p] && (original == p[PATH_W-1:0]);
+        alternate[p] = same[p] && path_usable[p] && (original != p[PATH_W-1:0]);
+        parked[p] = same[p] && path_standby[p] && (original != p[PATH_W-1:0]);
+      end
+
+      // Highest weight, ties to the lower path
+      for (p = 0; p < PATHS; p = p + 1) begin
+        best[p] = alternate[p];
+        for (other = 0; other < PATHS; other = other + 1) begin
+          if (alternate[other] && !weight_beats[p*PATHS+other]) begin
+            best[p] = 1'b0;
+          end
         end
+      end
+      first_parked = parked & (~parked + 1'b1);
+
+      if (|alternate) begin
+        target_now[r*PATHS+:PATHS]  = best;
+        replay_wake[r*PATHS+:PATHS] = {PATHS{1'b0}};
+      end else begin
+        target_now[r*PATHS+:PATHS]  = home;
+        replay_wake[r*PATHS+:PATHS] = first_parked & {PATHS{s_replay_req[r]}};
+      end
     end
+  end
 
-    // Replay target of each requester
-    reg  [PATHS*PATHS-1:0] weight_beats;
+  // Targets are registered, which keeps the choice off the new-flit offer.
+  // A request is loaded from its second cycle on, once its target is known.
+  // A request is new when it rises or follows a grant.
+  reg  [PATHS*PATHS-1:0] replay_target;
+  reg  [PATHS-1:0]    replay_seen_reg;
+  reg  [PATHS-1:0]    replay_ready;
 
-    always @* begin : weight_order
-        integer p;
-        integer other;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            for (other = 0; other < PATHS; other = other + 1) begin
-                if (other == p) begin
-                    weight_beats[p*PATHS+other] = 1'b1;
-                end else if (weight[p] == weight[other]) begin
-                    weight_beats[p*PATHS+other] = (p < other);
-                end else begin
-                    weight_beats[p*PATHS+other] = (weight[p] > weight[other]);
-                end
-            end
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_seen_reg <= {PATHS{1'b0}};
+    end else begin
+      replay_seen_reg <= s_replay_req & ~s_replay_grant;
     end
+    replay_target <= target_now;
+  end
 
-    reg  [PATHS*PATHS-1:0] target_now;
-    reg  [PATHS*PATHS-1:0] replay_wake;
+  always @* begin : replay_due
+    integer r;
 
-    always @* begin : replay_choice
-        integer r;
-        integer p;
-        integer other;
-        reg [BUNDLE_W-1:0] bundle;
-        reg [PATH_W-1:0]   original;
-        reg [PATHS-1:0]    same;
-        reg [PATHS-1:0]    alternate;
-        reg [PATHS-1:0]    parked;
-        reg [PATHS-1:0]    best;
-        reg [PATHS-1:0]    first_parked;
-        reg [PATHS-1:0]    home;
-
-        for (r = 0; r < PATHS; r = r + 1) begin
-            bundle = desc_bundle(s_replay_desc[r*DESC_W+:DESC_W]);
-            original = ref_path(s_replay_ref[r*REF_W+:REF_W]);
-            for (p = 0; p < PATHS; p = p + 1) begin
-                same[p] = (path_bundle[p] == bundle);
-                home[p] = same[p] && path_usable[p] && (original == p[PATH_W-1:0]);
-                alternate[p] = same[p] && path_usable[p] && (original != p[PATH_W-1:0]);
-                parked[p] = same[p] && path_standby[p] && (original != p[PATH_W-1:0]);
-            end
-
-            // Highest weight, ties to the lower path
-            for (p = 0; p < PATHS; p = p + 1) begin
-                best[p] = alternate[p];
-                for (other = 0; other < PATHS; other = other + 1) begin
-                    if (alternate[other] && !weight_beats[p*PATHS+other]) begin
-                        best[p] = 1'b0;
-                    end
-                end
-            end
-            first_parked = parked & (~parked + 1'b1);
-
-            if (|alternate) begin
-                target_now[r*PATHS+:PATHS] = best;
-                replay_wake[r*PATHS+:PATHS] = {PATHS{1'b0}};
-            end else begin
-                target_now[r*PATHS+:PATHS] = home;
-                replay_wake[r*PATHS+:PATHS] = first_parked & {PATHS{s_replay_req[r]}};
-            end
-        end
-    end
-
-    // Targets are registered, which keeps the choice off the new-flit offer.
-    // A request is loaded from its second cycle on, once its target is known.
-    // A request is new when it rises or follows a grant.
-    reg  [PATHS*PATHS-1:0] replay_target;
-    reg  [PATHS-1:0]    replay_seen_reg;
-    reg  [PATHS-1:0]    replay_ready;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            replay_seen_reg <= {PATHS{1'b0}};
-        end else begin
-            replay_seen_reg <= s_replay_req & ~s_replay_grant;
-        end
-        replay_target <= target_now;
-    end
-
-    always @* begin : replay_due
-        integer r;
-
-        for (r = 0; r < PATHS; r = r + 1) begin
-            replay_ready[r] = s_replay_req[r] && replay_seen_reg[r]
+    for (r = 0; r < PATHS; r = r + 1) begin
+      replay_ready[r] = s_replay_req[r] && replay_seen_reg[r]
                 && (|(replay_target[r*PATHS+:PATHS] & room_replay & path_usable));
-        end
     end
+  end
 
-    // Replay offer, loaded one at a time from the requesters in round robin
-    reg                 replay_valid_reg;
-    reg  [PATHS-1:0]    replay_path_reg;
-    reg  [PATHS-1:0]    replay_source_reg;
-    reg  [REF_W-1:0]    replay_ref_reg;
-    reg  [DESC_W-1:0]   replay_desc_reg;
-    reg  [PATHS-1:0]    wake_reg;
+  // Replay offer, loaded one at a time from the requesters in round robin
+  reg               replay_valid_reg;
+  reg  [ PATHS-1:0] replay_path_reg;
+  reg  [ PATHS-1:0] replay_source_reg;
+  reg  [ REF_W-1:0] replay_ref_reg;
+  reg  [DESC_W-1:0] replay_desc_reg;
+  reg  [ PATHS-1:0] wake_reg;
 
-    // The offer is withdrawn when its path is no longer usable, and also when
-    // the request drops, which a bundle flush can do to a marked entry
-    wire                replay_requested = |(replay_source_reg & s_replay_req);
+  // The offer is withdrawn when its path is no longer usable, and also when
+  // the request drops, which a bundle flush can do to a marked entry
+  wire              replay_requested = |(replay_source_reg & s_replay_req);
 
-    assign m_replay_valid = replay_path_reg & path_usable & {PATHS{replay_requested && rst_n}};
-    assign m_replay_ref = replay_ref_reg;
-    assign m_replay_desc = replay_desc_reg;
+  assign m_replay_valid = replay_path_reg & path_usable & {PATHS{replay_requested && rst_n}};
+  assign m_replay_ref   = replay_ref_reg;
+  assign m_replay_desc  = replay_desc_reg;
 
-    wire                replay_taken = |(m_replay_valid & m_replay_ready);
+  wire replay_taken = |(m_replay_valid & m_replay_ready);
 
-    assign s_replay_grant = replay_source_reg & {PATHS{replay_taken}};
+  assign s_replay_grant = replay_source_reg & {PATHS{replay_taken}};
 
-    wire                replay_load = run_reg && !replay_valid_reg && (|replay_ready);
-    wire [PATHS-1:0]    replay_pick;
+  wire             replay_load = run_reg && !replay_valid_reg && (|replay_ready);
+  wire [PATHS-1:0] replay_pick;
 
-    tro_rr_arbiter #(
-        .N(PATHS)
-    ) u_replay_arbiter (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .req    (replay_ready),
-        .advance(replay_load),
-        .grant  (replay_pick)
-    );
+  tro_rr_arbiter #(
+      .N(PATHS)
+  ) u_replay_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (replay_ready),
+      .advance(replay_load),
+      .grant  (replay_pick)
+  );
 
-    reg  [PATHS-1:0]    pick_target;
-    reg  [REF_W-1:0]    pick_ref;
-    reg  [DESC_W-1:0]   pick_desc;
-    reg  [PATHS-1:0]    wake_next;
+  reg [ PATHS-1:0] pick_target;
+  reg [ REF_W-1:0] pick_ref;
+  reg [DESC_W-1:0] pick_desc;
+  reg [ PATHS-1:0] wake_next;
 
-    always @* begin : replay_select
-        integer r;
+  always @* begin : replay_select
+    integer r;
 
-        pick_target = {PATHS{1'b0}};
-        pick_ref = {REF_W{1'b0}};
-        pick_desc = {DESC_W{1'b0}};
-        wake_next = {PATHS{1'b0}};
-        for (r = 0; r < PATHS; r = r + 1) begin
-            if (replay_pick[r]) begin
-                pick_target = pick_target | replay_target[r*PATHS+:PATHS];
-                pick_ref = pick_ref | s_replay_ref[r*REF_W+:REF_W];
-                pick_desc = pick_desc | s_replay_desc[r*DESC_W+:DESC_W];
-            end
-            wake_next = wake_next | replay_wake[r*PATHS+:PATHS];
-        end
+    pick_target = {PATHS{1'b0}};
+    pick_ref = {REF_W{1'b0}};
+    pick_desc = {DESC_W{1'b0}};
+    wake_next = {PATHS{1'b0}};
+    for (r = 0; r < PATHS; r = r + 1) begin
+      if (replay_pick[r]) begin
+        pick_target = pick_target | replay_target[r*PATHS+:PATHS];
+        pick_ref = pick_ref | s_replay_ref[r*REF_W+:REF_W];
+        pick_desc = pick_desc | s_replay_desc[r*DESC_W+:DESC_W];
+      end
+      wake_next = wake_next | replay_wake[r*PATHS+:PATHS];
     end
+  end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            replay_valid_reg <= 1'b0;
-            replay_path_reg <= {PATHS{1'b0}};
-            replay_source_reg <= {PATHS{1'b0}};
-            wake_reg <= {PATHS{1'b0}};
-        end else begin
-            if (replay_load) begin
-                replay_valid_reg <= 1'b1;
-                replay_path_reg <= pick_target;
-                replay_source_reg <= replay_pick;
-            end else if (replay_valid_reg && !(|m_replay_valid)) begin
-                replay_valid_reg <= 1'b0;
-                replay_path_reg <= {PATHS{1'b0}};
-                replay_source_reg <= {PATHS{1'b0}};
-            end else if (replay_taken) begin
-                replay_valid_reg <= 1'b0;
-                replay_path_reg <= {PATHS{1'b0}};
-                replay_source_reg <= {PATHS{1'b0}};
-            end
-            wake_reg <= wake_next;
-        end
-        if (replay_load) begin
-            replay_ref_reg <= pick_ref;
-            replay_desc_reg <= pick_desc;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_valid_reg <= 1'b0;
+      replay_path_reg <= {PATHS{1'b0}};
+      replay_source_reg <= {PATHS{1'b0}};
+      wake_reg <= {PATHS{1'b0}};
+    end else begin
+      if (replay_load) begin
+        replay_valid_reg  <= 1'b1;
+        replay_path_reg   <= pick_target;
+        replay_source_reg <= replay_pick;
+      end else if (replay_valid_reg && !(|m_replay_valid)) begin
+        replay_valid_reg  <= 1'b0;
+        replay_path_reg   <= {PATHS{1'b0}};
+        replay_source_reg <= {PATHS{1'b0}};
+      end else if (replay_taken) begin
+        replay_valid_reg  <= 1'b0;
+        replay_path_reg   <= {PATHS{1'b0}};
+        replay_source_reg <= {PATHS{1'b0}};
+      end
+      wake_reg <= wake_next;
     end
-
-    assign wake_req = wake_reg & {PATHS{rst_n}};
-
-    // Path to bundle map, decoded into registers because it is static
-    // while the bundle carries traffic and sits early on every choice
-    reg  [PATHS-1:0]    bundle_paths [0:BUNDLES-1];
-    reg  [BUNDLES-1:0]  path_member  [0:PATHS-1];
-    reg  [PATHS*PATHS-1:0] same_bundle;
-
-    always @(posedge clk) begin : bundle_map
-        integer b;
-        integer p;
-        integer other;
-
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            for (p = 0; p < PATHS; p = p + 1) begin
-                bundle_paths[b][p] <= (path_bundle[p] == b[BUNDLE_W-1:0]);
-                path_member[p][b] <= (path_bundle[p] == b[BUNDLE_W-1:0]);
-            end
-        end
-        for (p = 0; p < PATHS; p = p + 1) begin
-            for (other = 0; other < PATHS; other = other + 1) begin
-                same_bundle[p*PATHS+other] <= (path_bundle[p] == path_bundle[other]);
-            end
-        end
+    if (replay_load) begin
+      replay_ref_reg  <= pick_ref;
+      replay_desc_reg <= pick_desc;
     end
+  end
 
-    // Paths kept for a replay. A path is kept while a requested replay would
-    // go on it, so that a marked entry goes ahead of any new flit there, also
-    // in the cycle its offer is loaded.
-    reg  [PATHS-1:0]    replay_block;
+  assign wake_req = wake_reg & {PATHS{rst_n}};
 
-    // In the first cycle of a request its target is not known yet, so every
-    // path of the requester's bundle is kept.
-    always @* begin : replay_keep
-        integer r;
+  // Path to bundle map, decoded into registers because it is static
+  // while the bundle carries traffic and sits early on every choice
+  reg  [PATHS-1:0]    bundle_paths [0:BUNDLES-1];
+  reg  [BUNDLES-1:0]  path_member  [0:PATHS-1];
+  reg  [PATHS*PATHS-1:0] same_bundle;
 
-        replay_block = replay_path_reg;
-        for (r = 0; r < PATHS; r = r + 1) begin
-            if (s_replay_req[r] && replay_seen_reg[r]) begin
-                replay_block = replay_block | replay_target[r*PATHS+:PATHS];
-            end else if (s_replay_req[r]) begin
-                replay_block = replay_block | same_bundle[r*PATHS+:PATHS];
-            end
-        end
+  always @(posedge clk) begin : bundle_map
+    integer b;
+    integer p;
+    integer other;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      for (p = 0; p < PATHS; p = p + 1) begin
+        bundle_paths[b][p] <= (path_bundle[p] == b[BUNDLE_W-1:0]);
+        path_member[p][b]  <= (path_bundle[p] == b[BUNDLE_W-1:0]);
+      end
     end
-
-    // Weights for the new-flit scores, registered to keep the weight port
-    // off the score update. A weight change reaches the scores a cycle late.
-    reg  [WEIGHT_W-1:0] score_weight_reg [0:PATHS-1];
-
-    always @(posedge clk) begin : score_weight
-        integer p;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            score_weight_reg[p] <= weight[p];
-        end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      for (other = 0; other < PATHS; other = other + 1) begin
+        same_bundle[p*PATHS+other] <= (path_bundle[p] == path_bundle[other]);
+      end
     end
+  end
 
-    // Smooth weighted round robin scores, and each path's score after this
-    // round's gain
-    reg  [SCORE_W-1:0]  score_reg   [0:PATHS-1];
-    reg  [SCORE_W:0]    score_gain  [0:PATHS-1];
-    reg  [PATHS-1:0]    path_due;
+  // Paths kept for a replay. A path is kept while a requested replay would
+  // go on it, so that a marked entry goes ahead of any new flit there, also
+  // in the cycle its offer is loaded.
+  reg [PATHS-1:0] replay_block;
 
-    always @* begin : score_due
-        integer p;
+  // In the first cycle of a request its target is not known yet, so every
+  // path of the requester's bundle is kept.
+  always @* begin : replay_keep
+    integer r;
 
-        for (p = 0; p < PATHS; p = p + 1) begin
-            score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
+    replay_block = replay_path_reg;
+    for (r = 0; r < PATHS; r = r + 1) begin
+      if (s_replay_req[r] && replay_seen_reg[r]) begin
+        replay_block = replay_block | replay_target[r*PATHS+:PATHS];
+      end else if (s_replay_req[r]) begin
+        replay_block = replay_block | same_bundle[r*PATHS+:PATHS];
+      end
+    end
+  end
+
+  // Weights for the new-flit scores, registered to keep the weight port
+  // off the score update. A weight change reaches the scores a cycle late.
+  reg [WEIGHT_W-1:0] score_weight_reg[0:PATHS-1];
+
+  always @(posedge clk) begin : score_weight
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_weight_reg[p] <= weight[p];
+    end
+  end
+
+  // Smooth weighted round robin scores, and each path's score after this
+  // round's gain
+  reg [SCORE_W-1:0] score_reg [0:PATHS-1];
+  reg [  SCORE_W:0] score_gain[0:PATHS-1];
+  reg [  PATHS-1:0] path_due;
+
+  always @* begin : score_due
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
                 + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
-            path_due[p] = !score_gain[p][SCORE_W];
-        end
+      path_due[p] = !score_gain[p][SCORE_W];
     end
+  end
 
-    // Paths with room for a new flit make up the bundle's round. The replay
-    // wait arrives late, so it is left out of the round and only keeps a
-    // path from taking the grant, which keeps it off the score update.
-    //
-    // Link transmit's ready comes from its own state and the replay offer
-    // alone, so we show a new flit only to a path whose ready is high, and
-    // every offer is taken in the cycle it is shown. An offer never waits on
-    // the shared bus for a busy path.
-    //
-    // A ready path also needs a score that is not negative after its gain,
-    // so a low weight still binds while the heavy path is full for a moment.
-    // Scores move only when a grant goes, so when no path of the round is
-    // due, every path of the round may take the grant to keep the bundle
-    // going. A due path that waits for a replay still holds the others back,
-    // because its replay goes ahead at the next free payload buffer.
-    wire [PATHS-1:0]    path_room = path_usable & room_new;
-    wire [PATHS-1:0]    path_turn = path_room & ~replay_block;
-    reg  [PATHS-1:0]    path_may;
+  // Paths with room for a new flit make up the bundle's round. The replay
+  // wait arrives late, so it is left out of the round and only keeps a
+  // path from taking the grant, which keeps it off the score update.
+  //
+  // Link transmit's ready comes from its own state and the replay offer
+  // alone, so we show a new flit only to a path whose ready is high, and
+  // every offer is taken in the cycle it is shown. An offer never waits on
+  // the shared bus for a busy path.
+  //
+  // A ready path also needs a score that is not negative after its gain,
+  // so a low weight still binds while the heavy path is full for a moment.
+  // Scores move only when a grant goes, so when no path of the round is
+  // due, every path of the round may take the grant to keep the bundle
+  // going. A due path that waits for a replay still holds the others back,
+  // because its replay goes ahead at the next free payload buffer.
+  wire [PATHS-1:0] path_room = path_usable & room_new;
+  wire [PATHS-1:0] path_turn = path_room & ~replay_block;
+  reg  [PATHS-1:0] path_may;
 
-    always @* begin : due_rule
-        integer p;
+  always @* begin : due_rule
+    integer p;
 
-        for (p = 0; p < PATHS; p = p + 1) begin
-            path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & path_room & path_due));
-        end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & path_room & path_due));
     end
+  end
 
-    wire [PATHS-1:0]    path_open = path_turn & m_desc_ready & path_may;
+  wire [  PATHS-1:0] path_open = path_turn & m_desc_ready & path_may;
 
-    // Room per output bundle
-    reg  [BUNDLES-1:0]  bundle_room;
+  // Room per output bundle
+  reg  [BUNDLES-1:0] bundle_room;
 
-    always @* begin : room
-        integer b;
+  always @* begin : room
+    integer b;
 
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            bundle_room[b] = |(bundle_paths[b] & path_room);
-        end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      bundle_room[b] = |(bundle_paths[b] & path_room);
     end
+  end
 
-    // One held grant per output bundle. Its path is picked when it is offered.
-    reg  [BUNDLES-1:0]  hold_valid_reg;
-    reg  [DESC_W-1:0]   hold_desc_reg [0:BUNDLES-1];
+  // One held grant per output bundle. Its path is picked when it is offered.
+  reg [BUNDLES-1:0] hold_valid_reg;
+  reg [ DESC_W-1:0] hold_desc_reg  [0:BUNDLES-1];
 
-    // Round-robin priority of the shared offer bus
-    reg  [BUNDLES-1:0]  offer_mask_reg;
+  // Round-robin priority of the shared offer bus
+  reg [BUNDLES-1:0] offer_mask_reg;
 
-    // A held grant is dropped in the cycle its bundle is initialized or
-    // flushed, so it is neither offered nor taken then
-    reg  [BUNDLES-1:0]  hold_ready;
+  // A held grant is dropped in the cycle its bundle is initialized or
+  // flushed, so it is neither offered nor taken then
+  reg [BUNDLES-1:0] hold_ready;
 
-    always @* begin : hold_state
-        integer b;
+  always @* begin : hold_state
+    integer b;
 
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            hold_ready[b] = hold_valid_reg[b] && !bundle_init[b]
-                && (|(bundle_paths[b] & path_open));
-        end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && (|(bundle_paths[b] & path_open));
     end
+  end
 
-    wire [BUNDLES-1:0]  rr_masked = hold_ready & offer_mask_reg;
-    wire [BUNDLES-1:0]  offer_select = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
+  wire [BUNDLES-1:0] rr_masked = hold_ready & offer_mask_reg;
+  wire [BUNDLES-1:0]  offer_select = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
         : (hold_ready & (~hold_ready + 1'b1));
 
-    reg  [PATHS-1:0]    select_paths;
-    reg  [DESC_W-1:0]   select_desc;
+  reg [PATHS-1:0] select_paths;
+  reg [DESC_W-1:0] select_desc;
 
-    always @* begin : offer_mux
-        integer b;
+  always @* begin : offer_mux
+    integer b;
 
-        select_paths = {PATHS{1'b0}};
-        select_desc = {DESC_W{1'b0}};
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            if (offer_select[b]) begin
-                select_paths = select_paths | bundle_paths[b];
-                select_desc = select_desc | hold_desc_reg[b];
-            end
-        end
+    select_paths = {PATHS{1'b0}};
+    select_desc  = {DESC_W{1'b0}};
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      if (offer_select[b]) begin
+        select_paths = select_paths | bundle_paths[b];
+        select_desc  = select_desc | hold_desc_reg[b];
+      end
     end
+  end
 
-    // The switch grants a bundle only while out_room is high, so every grant
-    // finds its holding register free and ready need not look at it
-    wire [BUNDLE_W-1:0] grant_bundle = desc_bundle(s_grant_desc);
+  // The switch grants a bundle only while out_room is high, so every grant
+  // finds its holding register free and ready need not look at it
+  wire [BUNDLE_W-1:0] grant_bundle = desc_bundle(s_grant_desc);
 
-    assign s_grant_ready = rst_n && run_reg;
+  assign s_grant_ready = rst_n && run_reg;
 
-    wire                grant_take = s_grant_valid && s_grant_ready;
-    reg  [BUNDLES-1:0]  hold_write;
+  wire               grant_take = s_grant_valid && s_grant_ready;
+  reg  [BUNDLES-1:0] hold_write;
 
-    always @* begin : grant_bundle_decode
-        integer b;
+  always @* begin : grant_bundle_decode
+    integer b;
 
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            hold_write[b] = grant_take && (grant_bundle == b[BUNDLE_W-1:0]) && !bundle_init[b];
-        end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      hold_write[b] = grant_take && (grant_bundle == b[BUNDLE_W-1:0]) && !bundle_init[b];
     end
+  end
 
-    // Smooth weighted round robin per bundle: every path in the round gains
-    // its weight, and the open one with the highest score, which is picked,
-    // loses the round's total. Bundles have their own paths, so all four
-    // choices are made at once.
-    reg  [PATHS-1:0]    pick;
-    reg  [SUM_W-1:0]    total       [0:BUNDLES-1];
-    reg  [PATHS*PATHS-1:0] score_beats;
+  // Smooth weighted round robin per bundle: every path in the round gains
+  // its weight, and the open one with the highest score, which is picked,
+  // loses the round's total. Bundles have their own paths, so all four
+  // choices are made at once.
+  reg [      PATHS-1:0] pick;
+  reg [      SUM_W-1:0] total       [0:BUNDLES-1];
+  reg [PATHS*PATHS-1:0] score_beats;
 
-    always @* begin : score_order
-        integer p;
-        integer other;
+  always @* begin : score_order
+    integer p;
+    integer other;
 
-        for (p = 0; p < PATHS; p = p + 1) begin
-            for (other = 0; other < PATHS; other = other + 1) begin
-                if (other == p) begin
-                    score_beats[p*PATHS+other] = 1'b1;
-                end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
-                    score_beats[p*PATHS+other] = (p < other);
-                end else begin
-                    score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
-                end
-            end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      for (other = 0; other < PATHS; other = other + 1) begin
+        if (other == p) begin
+          score_beats[p*PATHS+other] = 1'b1;
+        end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
+          score_beats[p*PATHS+other] = (p < other);
+        end else begin
+          score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
         end
+      end
     end
+  end
 
-    always @* begin : new_choice
-        integer b;
-        integer p;
-        integer other;
+  always @* begin : new_choice
+    integer b;
+    integer p;
+    integer other;
 
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            total[b] = {SUM_W{1'b0}};
-            for (p = 0; p < PATHS; p = p + 1) begin
-                if (bundle_paths[b][p] && path_room[p]) begin
-                    total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
-                end
-            end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      total[b] = {SUM_W{1'b0}};
+      for (p = 0; p < PATHS; p = p + 1) begin
+        if (bundle_paths[b][p] && path_room[p]) begin
+          total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
         end
-        for (p = 0; p < PATHS; p = p + 1) begin
-            pick[p] = path_open[p];
-            for (other = 0; other < PATHS; other = other + 1) begin
-                if (path_open[other] && same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
-                    pick[p] = 1'b0;
-                end
-            end
-        end
+      end
     end
-
-    // The gain is formed from registers and the weight, and the total is
-    // taken off it in parallel, because the total comes late
-    reg  [SCORE_W:0]    score_lose  [0:PATHS-1];
-
-    reg  [SUM_W-1:0]    path_total;
-
-    always @* begin : score_step
-        integer p;
-        integer b;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            path_total = {SUM_W{1'b0}};
-            for (b = 0; b < BUNDLES; b = b + 1) begin
-                if (path_member[p][b]) begin
-                    path_total = path_total | total[b];
-                end
-            end
-            score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
+    for (p = 0; p < PATHS; p = p + 1) begin
+      pick[p] = path_open[p];
+      for (other = 0; other < PATHS; other = other + 1) begin
+        if (path_open[other] && same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
+          pick[p] = 1'b0;
         end
+      end
     end
+  end
 
-    // Offer: the picked path of the bundle on the bus
-    assign m_desc_valid = pick & select_paths & {PATHS{rst_n}};
-    assign m_desc = select_desc;
+  // The gain is formed from registers and the weight, and the total is
+  // taken off it in parallel, because the total comes late
+  reg [SCORE_W:0] score_lose [0:PATHS-1];
 
-    wire                offer_taken = |(m_desc_valid & m_desc_ready);
-    wire [BUNDLES-1:0]  hold_go = offer_select & {BUNDLES{offer_taken}};
-    wire [BUNDLES-1:0]  hold_free = ~hold_valid_reg | hold_go | bundle_init;
+  reg [SUM_W-1:0] path_total;
 
-    assign out_room = bundle_room & hold_free;
+  always @* begin : score_step
+    integer p;
+    integer b;
 
-    // Scores of the bundle move when its grant is taken
-    reg  [PATHS-1:0]    score_move;
-
-    always @* begin : score_select
-        integer p;
-
-        for (p = 0; p < PATHS; p = p + 1) begin
-            score_move[p] = |(hold_go & path_member[p]);
+    for (p = 0; p < PATHS; p = p + 1) begin
+      path_total = {SUM_W{1'b0}};
+      for (b = 0; b < BUNDLES; b = b + 1) begin
+        if (path_member[p][b]) begin
+          path_total = path_total | total[b];
         end
+      end
+      score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
     end
+  end
 
-    always @(posedge clk) begin : score_update
-        integer p;
+  // Offer: the picked path of the bundle on the bus
+  assign m_desc_valid = pick & select_paths & {PATHS{rst_n}};
+  assign m_desc = select_desc;
 
-        for (p = 0; p < PATHS; p = p + 1) begin
-            if (!rst_n || !path_usable[p]) begin
-                score_reg[p] <= {SCORE_W{1'b0}};
-            end else if (score_move[p] && path_room[p]) begin
-                score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
-            end
-        end
+  wire               offer_taken = |(m_desc_valid & m_desc_ready);
+  wire [BUNDLES-1:0] hold_go = offer_select & {BUNDLES{offer_taken}};
+  wire [BUNDLES-1:0] hold_free = ~hold_valid_reg | hold_go | bundle_init;
+
+  assign out_room = bundle_room & hold_free;
+
+  // Scores of the bundle move when its grant is taken
+  reg [PATHS-1:0] score_move;
+
+  always @* begin : score_select
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_move[p] = |(hold_go & path_member[p]);
     end
+  end
 
-    always @(posedge clk) begin : hold_update
-        integer b;
+  always @(posedge clk) begin : score_update
+    integer p;
 
-        for (b = 0; b < BUNDLES; b = b + 1) begin
-            if (!rst_n) begin
-                hold_valid_reg[b] <= 1'b0;
-            end else if (hold_write[b]) begin
-                hold_valid_reg[b] <= 1'b1;
-            end else if (hold_go[b] || bundle_init[b]) begin
-                hold_valid_reg[b] <= 1'b0;
-            end
-            if (hold_write[b]) begin
-                hold_desc_reg[b] <= s_grant_desc;
-            end
-        end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      if (!rst_n || !path_usable[p]) begin
+        score_reg[p] <= {SCORE_W{1'b0}};
+      end else if (score_move[p] && path_room[p]) begin
+        score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+      end
     end
+  end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            offer_mask_reg <= {BUNDLES{1'b1}};
-        end else if (offer_taken) begin
-            offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
-        end
+  always @(posedge clk) begin : hold_update
+    integer b;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      if (!rst_n) begin
+        hold_valid_reg[b] <= 1'b0;
+      end else if (hold_write[b]) begin
+        hold_valid_reg[b] <= 1'b1;
+      end else if (hold_go[b] || bundle_init[b]) begin
+        hold_valid_reg[b] <= 1'b0;
+      end
+      if (hold_write[b]) begin
+        hold_desc_reg[b] <= s_grant_desc;
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_mask_reg <= {BUNDLES{1'b1}};
+    end else if (offer_taken) begin
+      offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
+    end
+  end
 
 endmodule

@@ -38,119 +38,119 @@ module tro_pm_health #(
     output wire [              PATHS-1:0] timeouts_down
 );
 
-    localparam H_W = `TRO_HEALTH_W;
-    localparam SUM_W = H_W + 2;
-    localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
-    localparam [SUM_W:0] H_MAX = {{(SUM_W - H_W + 1) {1'b0}}, {H_W{1'b1}}};
-    localparam HOLD_W = 20;
-    localparam COUNT_W = 4;
+  localparam H_W = `TRO_HEALTH_W;
+  localparam SUM_W = H_W + 2;
+  localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
+  localparam [SUM_W:0] H_MAX = {{(SUM_W - H_W + 1) {1'b0}}, {H_W{1'b1}}};
+  localparam HOLD_W = 20;
+  localparam COUNT_W = 4;
 
-    genvar gp;
-    generate
-        for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_health
-            reg [H_W-1:0] health_reg;
-            reg [H_W-1:0] decayed_reg;
-            reg [H_W-1:0] shifted_reg;
-            reg round_reg;
-            reg [SUM_W-1:0] pending_reg;
-            reg update_reg;
-            reg [SUM_W-1:0] sample_reg;
-            reg degraded_reg;
-            reg [HOLD_W-1:0] hold_reg;
-            reg [COUNT_W-1:0] timeouts_reg;
-            reg down_reg;
+  genvar gp;
+  generate
+    for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_health
+      reg [H_W-1:0] health_reg;
+      reg [H_W-1:0] decayed_reg;
+      reg [H_W-1:0] shifted_reg;
+      reg round_reg;
+      reg [SUM_W-1:0] pending_reg;
+      reg update_reg;
+      reg [SUM_W-1:0] sample_reg;
+      reg degraded_reg;
+      reg [HOLD_W-1:0] hold_reg;
+      reg [COUNT_W-1:0] timeouts_reg;
+      reg down_reg;
 
-            // Weights of this cycle's events
-            wire [SUM_W-1:0] nak_add = nak_event[gp] ? {{(SUM_W - 8) {1'b0}}, cfg_nak_weight} : {SUM_W{1'b0}};
-            wire [SUM_W-1:0] timeout_add = timeout_event[gp]
+      // Weights of this cycle's events
+      wire [SUM_W-1:0] nak_add = nak_event[gp] ? {{(SUM_W - 8) {1'b0}}, cfg_nak_weight} : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] timeout_add = timeout_event[gp]
                 ? {{(SUM_W - 8) {1'b0}}, cfg_timeout_weight} : {SUM_W{1'b0}};
-            wire [SUM_W-1:0] escalate_add = verdict_escalate[gp]
+      wire [SUM_W-1:0] escalate_add = verdict_escalate[gp]
                 ? {{(SUM_W - 8) {1'b0}}, cfg_escalate_weight} : {SUM_W{1'b0}};
-            wire [SUM_W-1:0] corrected_add = {
-                {(SUM_W - `TRO_CORRECTED_W) {1'b0}},
-                verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]
-            };
+      wire [SUM_W-1:0] corrected_add = {
+        {(SUM_W - `TRO_CORRECTED_W) {1'b0}},
+        verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]
+      };
 
-            // Pending sum of the events, saturating
-            wire [SUM_W+1:0] events_sum = {2'b00, pending_reg} + {2'b00, nak_add} + {2'b00, timeout_add};
-            wire [SUM_W-1:0] events = |events_sum[SUM_W+1:SUM_W] ? SUM_MAX : events_sum[SUM_W-1:0];
-            wire [SUM_W+1:0] sample_sum = {2'b00, events} + {2'b00, escalate_add} + {2'b00, corrected_add};
-            wire [SUM_W-1:0] sample = |sample_sum[SUM_W+1:SUM_W] ? SUM_MAX : sample_sum[SUM_W-1:0];
+      // Pending sum of the events, saturating
+      wire [SUM_W+1:0] events_sum = {2'b00, pending_reg} + {2'b00, nak_add} + {2'b00, timeout_add};
+      wire [SUM_W-1:0] events = |events_sum[SUM_W+1:SUM_W] ? SUM_MAX : events_sum[SUM_W-1:0];
+      wire [SUM_W+1:0] sample_sum = {2'b00, events} + {2'b00, escalate_add} + {2'b00, corrected_add};
+      wire [SUM_W-1:0] sample = |sample_sum[SUM_W+1:SUM_W] ? SUM_MAX : sample_sum[SUM_W-1:0];
 
-            // EWMA step on the registered sample. The decay is formed over two
-            // registered stages, the shift and then the subtraction, which is
-            // safe because a path finishes at most one block in eight cycles.
-            wire [SUM_W:0] stepped = {{(SUM_W - H_W + 1) {1'b0}}, decayed_reg} + {1'b0, sample_reg};
-            wire [H_W-1:0] health_next = (stepped > H_MAX) ? {H_W{1'b1}} : stepped[H_W-1:0];
+      // EWMA step on the registered sample. The decay is formed over two
+      // registered stages, the shift and then the subtraction, which is
+      // safe because a path finishes at most one block in eight cycles.
+      wire [SUM_W:0] stepped = {{(SUM_W - H_W + 1) {1'b0}}, decayed_reg} + {1'b0, sample_reg};
+      wire [H_W-1:0] health_next = (stepped > H_MAX) ? {H_W{1'b1}} : stepped[H_W-1:0];
 
-            // The decay is rounded up, so clean blocks bring the figure down
-            // to zero instead of leaving it just under 2^S. The rounding is a
-            // borrow into the subtraction.
-            wire [H_W-1:0] shift_mask = ~({H_W{1'b1}} << cfg_health_shift);
-            wire decay_round = |(health_reg & shift_mask);
+      // The decay is rounded up, so clean blocks bring the figure down
+      // to zero instead of leaving it just under 2^S. The rounding is a
+      // borrow into the subtraction.
+      wire [H_W-1:0] shift_mask = ~({H_W{1'b1}} << cfg_health_shift);
+      wire decay_round = |(health_reg & shift_mask);
 
-            // Degrade hysteresis
-            wire beyond = degraded_reg ? (health_reg < cfg_recover_threshold)
+      // Degrade hysteresis
+      wire beyond = degraded_reg ? (health_reg < cfg_recover_threshold)
                                        : (health_reg > cfg_degrade_threshold);
-            wire hold_done = {1'b0, hold_reg} + 1'b1 >= {1'b0, cfg_health_hold};
+      wire hold_done = {1'b0, hold_reg} + 1'b1 >= {1'b0, cfg_health_hold};
 
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    health_reg <= {H_W{1'b0}};
-                    decayed_reg <= {H_W{1'b0}};
-                    shifted_reg <= {H_W{1'b0}};
-                    round_reg <= 1'b0;
-                    pending_reg <= {SUM_W{1'b0}};
-                    update_reg <= 1'b0;
-                    sample_reg <= {SUM_W{1'b0}};
-                    degraded_reg <= 1'b0;
-                    hold_reg <= {HOLD_W{1'b0}};
-                    timeouts_reg <= {COUNT_W{1'b0}};
-                    down_reg <= 1'b1;
-                end else begin
-                    if (verdict_valid[gp]) begin
-                        pending_reg <= {SUM_W{1'b0}};
-                        sample_reg  <= sample;
-                    end else begin
-                        pending_reg <= events;
-                    end
-                    update_reg  <= verdict_valid[gp];
-                    shifted_reg <= health_reg >> cfg_health_shift;
-                    round_reg <= decay_round;
-                    decayed_reg <= health_reg - shifted_reg - {{(H_W - 1) {1'b0}}, round_reg};
-                    if (update_reg) begin
-                        health_reg <= health_next;
-                    end
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          health_reg <= {H_W{1'b0}};
+          decayed_reg <= {H_W{1'b0}};
+          shifted_reg <= {H_W{1'b0}};
+          round_reg <= 1'b0;
+          pending_reg <= {SUM_W{1'b0}};
+          update_reg <= 1'b0;
+          sample_reg <= {SUM_W{1'b0}};
+          degraded_reg <= 1'b0;
+          hold_reg <= {HOLD_W{1'b0}};
+          timeouts_reg <= {COUNT_W{1'b0}};
+          down_reg <= 1'b1;
+        end else begin
+          if (verdict_valid[gp]) begin
+            pending_reg <= {SUM_W{1'b0}};
+            sample_reg  <= sample;
+          end else begin
+            pending_reg <= events;
+          end
+          update_reg  <= verdict_valid[gp];
+          shifted_reg <= health_reg >> cfg_health_shift;
+          round_reg   <= decay_round;
+          decayed_reg <= health_reg - shifted_reg - {{(H_W - 1) {1'b0}}, round_reg};
+          if (update_reg) begin
+            health_reg <= health_next;
+          end
 
-                    // Entering DOWN sets the flag
-                    if (in_down[gp] && !down_reg) begin
-                        degraded_reg <= 1'b1;
-                        hold_reg <= {HOLD_W{1'b0}};
-                    end else if (!beyond) begin
-                        hold_reg <= {HOLD_W{1'b0}};
-                    end else if (hold_done) begin
-                        degraded_reg <= !degraded_reg;
-                        hold_reg <= {HOLD_W{1'b0}};
-                    end else begin
-                        hold_reg <= hold_reg + 1'b1;
-                    end
+          // Entering DOWN sets the flag
+          if (in_down[gp] && !down_reg) begin
+            degraded_reg <= 1'b1;
+            hold_reg <= {HOLD_W{1'b0}};
+          end else if (!beyond) begin
+            hold_reg <= {HOLD_W{1'b0}};
+          end else if (hold_done) begin
+            degraded_reg <= !degraded_reg;
+            hold_reg <= {HOLD_W{1'b0}};
+          end else begin
+            hold_reg <= hold_reg + 1'b1;
+          end
 
-                    // Consecutive timer expiries
-                    if (in_down[gp] || ack_event[gp]) begin
-                        timeouts_reg <= {COUNT_W{1'b0}};
-                    end else if (timeout_event[gp] && ~&timeouts_reg) begin
-                        timeouts_reg <= timeouts_reg + 1'b1;
-                    end
+          // Consecutive timer expiries
+          if (in_down[gp] || ack_event[gp]) begin
+            timeouts_reg <= {COUNT_W{1'b0}};
+          end else if (timeout_event[gp] && ~&timeouts_reg) begin
+            timeouts_reg <= timeouts_reg + 1'b1;
+          end
 
-                    down_reg  <= in_down[gp];
-                end
-            end
-
-            assign health[gp*H_W+:H_W] = health_reg;
-            assign degraded[gp] = degraded_reg;
-            assign over_down[gp] = health_reg > cfg_down_threshold;
-            assign timeouts_down[gp] = cfg_down_timeouts != 4'd0 && timeouts_reg >= cfg_down_timeouts;
+          down_reg <= in_down[gp];
         end
-    endgenerate
+      end
+
+      assign health[gp*H_W+:H_W] = health_reg;
+      assign degraded[gp] = degraded_reg;
+      assign over_down[gp] = health_reg > cfg_down_threshold;
+      assign timeouts_down[gp] = cfg_down_timeouts != 4'd0 && timeouts_reg >= cfg_down_timeouts;
+    end
+  endgenerate
 
 endmodule

@@ -8,20 +8,20 @@ module tro_sd_array #(
     parameter TAP_GROUP   = 11,
     parameter WRITE_GROUP = 0
 ) (
-    input  wire                                                  clk,
+    input wire clk,
 
     // Block load, eight rows a beat
-    input  wire                                                  load_enable,
-    input  wire [                             `TRO_BEAT_IDX_W-1:0] load_beat,
-    input  wire [                                 `TRO_BEAT_W-1:0] load_hard,
-    input  wire [                             `TRO_BEAT_REL_W-1:0] load_rel,
+    input wire                       load_enable,
+    input wire [`TRO_BEAT_IDX_W-1:0] load_beat,
+    input wire [    `TRO_BEAT_W-1:0] load_hard,
+    input wire [`TRO_BEAT_REL_W-1:0] load_rel,
 
     // Rotation and write-back
-    input  wire                                                  rotate_rows,
-    input  wire                                                  rotate_columns,
-    input  wire                                                  write_enable,
-    input  wire [    `TRO_SISO_UNITS*`TRO_CODE_N*`TRO_LLR_W-1:0] write_extrinsic,
-    input  wire [               `TRO_SISO_UNITS*`TRO_CODE_N-1:0] write_decision,
+    input wire                                              rotate_rows,
+    input wire                                              rotate_columns,
+    input wire                                              write_enable,
+    input wire [`TRO_SISO_UNITS*`TRO_CODE_N*`TRO_LLR_W-1:0] write_extrinsic,
+    input wire [           `TRO_SISO_UNITS*`TRO_CODE_N-1:0] write_decision,
 
     // Line reads at group 0 and at the tap group
     input  wire                                                  read_columns,
@@ -32,8 +32,8 @@ module tro_sd_array #(
     output wire [    `TRO_SISO_UNITS*`TRO_CODE_N*`TRO_LLR_W-1:0] tap_extrinsic,
 
     // Decided information bits of the eight rows of one beat
-    input  wire [                             `TRO_BEAT_IDX_W-1:0] unload_beat,
-    output wire [                           `TRO_FRAME_BEAT_W-1:0] unload_frame
+    input  wire [  `TRO_BEAT_IDX_W-1:0] unload_beat,
+    output wire [`TRO_FRAME_BEAT_W-1:0] unload_frame
 );
 
   localparam N = `TRO_CODE_N;
@@ -65,7 +65,7 @@ module tro_sd_array #(
       localparam ROW_WRITE = (row / UNITS) == WRITE_GROUP;
       localparam ROW_UNIT = row % UNITS;
 
-      reg [ROW_W-1:0] row_reg;
+      reg  [ROW_W-1:0] row_reg;
       wire [ROW_W-1:0] row_below = rows[ROW_W*BELOW+:ROW_W];
       // Load value of the row, shortened bits forced to a certain zero
       wire [ROW_W-1:0] loaded;

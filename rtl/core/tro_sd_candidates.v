@@ -8,32 +8,32 @@
 // hard and shortened) are needed from the second stage on, so they arrive one
 // cycle after the least reliable positions.
 module tro_sd_candidates (
-    input  wire                                                clk,
+    input wire clk,
 
     // Least reliable positions and their syndromes, least first
-    input  wire [                         `TRO_LR*6-1:0]        least_position,
-    input  wire [             `TRO_LR*`TRO_CHANNEL_W-1:0]        least_magnitude,
-    input  wire [                           `TRO_LR-1:0]        least_hard,
-    input  wire [            `TRO_LR*`TRO_CODE_PARITY-1:0]        least_syndrome,
+    input wire [               `TRO_LR*6-1:0] least_position,
+    input wire [  `TRO_LR*`TRO_CHANNEL_W-1:0] least_magnitude,
+    input wire [                 `TRO_LR-1:0] least_hard,
+    input wire [`TRO_LR*`TRO_CODE_PARITY-1:0] least_syndrome,
 
     // Y of the line
-    input  wire [                 `TRO_CODE_PARITY-1:0]        hard_syndrome,
-    input  wire                                                hard_parity,
+    input wire [`TRO_CODE_PARITY-1:0] hard_syndrome,
+    input wire                        hard_parity,
 
     // One cycle after the inputs above
-    input  wire [          `TRO_CODE_N*`TRO_CHANNEL_W-1:0]        magnitude,
-    input  wire [                      `TRO_CODE_N-1:0]        hard,
-    input  wire [                      `TRO_CODE_N-1:0]        shortened,
+    input wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] magnitude,
+    input wire [               `TRO_CODE_N-1:0] hard,
+    input wire [               `TRO_CODE_N-1:0] shortened,
 
     // Metrics, the no-candidate value for a discarded one
-    output reg  [               `TRO_TEST_VECTORS*7-1:0]        scored,
+    output reg [`TRO_TEST_VECTORS*7-1:0] scored,
 
     // Slots: whether they exist, their position, R' and membership in each candidate's difference from Y
-    output reg  [            (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0]  slot_exists,
-    output reg  [          (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0]  slot_position,
-    output reg  [            (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0]  slot_hard,
-    output reg  [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_CHANNEL_W-1:0]  slot_magnitude,
-    output reg  [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_TEST_VECTORS-1:0] membership
+    output reg [                  (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_exists,
+    output reg [                (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] slot_position,
+    output reg [                  (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_hard,
+    output reg [   (`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_CHANNEL_W-1:0] slot_magnitude,
+    output reg [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_TEST_VECTORS-1:0] membership
 );
 
   localparam N = `TRO_CODE_N;
@@ -147,7 +147,7 @@ module tro_sd_candidates (
       for (code = 0; code < HALF_CODES; code = code + 1) begin : g_code
         localparam [HALF_SYN_W-1:0] CODE = code;
         always @(posedge clk) begin
-          syndrome_low_reg[HALF_CODES*vector+code] <= syndrome[0+:HALF_SYN_W] == CODE;
+          syndrome_low_reg[HALF_CODES*vector+code]  <= syndrome[0+:HALF_SYN_W] == CODE;
           syndrome_high_reg[HALF_CODES*vector+code] <= syndrome[HALF_SYN_W+:HALF_SYN_W] == CODE;
         end
       end
@@ -239,8 +239,7 @@ module tro_sd_candidates (
           {METRIC_W{1'b0}};
       for (i = 0; i < LR; i = i + 1) begin
         if (least_adds_1_reg[TV*i+t]) begin
-          metric = metric +
-              {{(METRIC_W - MAG_W) {1'b0}}, least_magnitude_1_reg[MAG_W*i+:MAG_W]};
+          metric = metric + {{(METRIC_W - MAG_W) {1'b0}}, least_magnitude_1_reg[MAG_W*i+:MAG_W]};
         end
       end
       flip_metric[METRIC_W*t+:METRIC_W] = metric;

@@ -5,14 +5,14 @@
 // concurrent value is kept as its distance above the decided metric, capped
 // at DELTA_CAP, because the extrinsic value saturates long before that.
 module tro_sd_choose (
-    input  wire                                                       clk,
-    input  wire [                      `TRO_TEST_VECTORS*7-1:0]        scored,
-    input  wire [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_TEST_VECTORS-1:0] membership,
+    input wire                                                       clk,
+    input wire [                            `TRO_TEST_VECTORS*7-1:0] scored,
+    input wire [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_TEST_VECTORS-1:0] membership,
 
-    output reg                                                        none,
-    output reg  [                (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0]  member_best,
+    output reg                                       none,
+    output reg [  (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] member_best,
     // Concurrent distance per slot, NO_DELTA where no candidate differs
-    output reg  [              (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0]  concurrent
+    output reg [(`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] concurrent
 );
 
   localparam LR = `TRO_LR;
@@ -109,8 +109,8 @@ module tro_sd_choose (
 
   // Stage 3: least distance of each slot over quarters
   reg [SLOTS*QUARTERS*DELTA_W-1:0] slot_quarter;
-  reg [DELTA_W-1:0] masked [0:TV-1];
-  reg [DELTA_W-1:0] pair_delta [0:1];
+  reg [DELTA_W-1:0] masked[0:TV-1];
+  reg [DELTA_W-1:0] pair_delta[0:1];
   integer slot_3;
   integer vector_3;
   integer quarter_3;
@@ -144,7 +144,7 @@ module tro_sd_choose (
 
   // Stage 4: least distance of each slot
   reg [SLOTS*DELTA_W-1:0] slot_least;
-  reg [DELTA_W-1:0] half_delta [0:1];
+  reg [DELTA_W-1:0] half_delta[0:1];
   integer slot_4;
   integer half_4;
 

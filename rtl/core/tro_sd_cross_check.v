@@ -6,11 +6,11 @@
 module tro_sd_cross_check #(
     parameter LINES = 8
 ) (
-    input  wire                                clk,
-    input  wire                                clear,
-    input  wire [        LINES*`TRO_CODE_N-1:0] line,
-    input  wire [        LINES*`TRO_SYND_W-1:0] line_check,
-    output wire                                all_zero
+    input  wire                         clk,
+    input  wire                         clear,
+    input  wire [LINES*`TRO_CODE_N-1:0] line,
+    input  wire [LINES*`TRO_SYND_W-1:0] line_check,
+    output wire                         all_zero
 );
 
   localparam N = `TRO_CODE_N;

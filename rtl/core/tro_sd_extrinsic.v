@@ -4,22 +4,22 @@
 // values are worked out first and then spread over the 64 positions. Slots
 // at one position always agree, so they are simply ORed together.
 module tro_sd_extrinsic (
-    input  wire                                                  clk,
-    input  wire                                                  none,
-    input  wire [                 (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] member_best,
-    input  wire [               (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] concurrent,
-    input  wire [                 (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_exists,
-    input  wire [               (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] slot_position,
-    input  wire [                 (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_hard,
-    input  wire [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_CHANNEL_W-1:0] slot_magnitude,
+    input wire                                                    clk,
+    input wire                                                    none,
+    input wire [               (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] member_best,
+    input wire [             (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] concurrent,
+    input wire [               (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_exists,
+    input wire [             (`TRO_LR+1+`TRO_TEST_VECTORS)*6-1:0] slot_position,
+    input wire [               (`TRO_LR+1+`TRO_TEST_VECTORS)-1:0] slot_hard,
+    input wire [(`TRO_LR+1+`TRO_TEST_VECTORS)*`TRO_CHANNEL_W-1:0] slot_magnitude,
 
     // One stage later than the inputs above
-    input  wire [                                  `TRO_CODE_N-1:0] hard,
-    input  wire [                                  `TRO_CODE_N-1:0] shortened,
-    input  wire [                                              3:0] beta,
+    input wire [`TRO_CODE_N-1:0] hard,
+    input wire [`TRO_CODE_N-1:0] shortened,
+    input wire [            3:0] beta,
 
-    output reg  [                       `TRO_CODE_N*`TRO_LLR_W-1:0] extrinsic,
-    output reg  [                                  `TRO_CODE_N-1:0] decision
+    output reg [`TRO_CODE_N*`TRO_LLR_W-1:0] extrinsic,
+    output reg [           `TRO_CODE_N-1:0] decision
 );
 
   localparam N = `TRO_CODE_N;
@@ -77,13 +77,13 @@ module tro_sd_extrinsic (
       integer k;
 
       always @(*) begin
-        hit = 1'b0;
-        flip = 1'b0;
+        hit   = 1'b0;
+        flip  = 1'b0;
         value = {EX_W{1'b0}};
         for (k = 0; k < SLOTS; k = k + 1) begin
           if (slot_position_reg[POS_W*k+:POS_W] == position) begin
-            hit = hit | slot_valid_reg[k];
-            flip = flip | slot_flip_reg[k];
+            hit   = hit | slot_valid_reg[k];
+            flip  = flip | slot_flip_reg[k];
             value = value | (slot_valid_reg[k] ? slot_extrinsic_reg[EX_W*k+:EX_W] : {EX_W{1'b0}});
           end
         end

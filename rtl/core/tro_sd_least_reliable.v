@@ -6,10 +6,10 @@
 module tro_sd_least_reliable (
     input  wire                                  clk,
     input  wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] magnitude,
-    input  wire [              `TRO_CODE_N-1:0] hard,
-    input  wire [              `TRO_CODE_N-1:0] shortened,
+    input  wire [               `TRO_CODE_N-1:0] hard,
+    input  wire [               `TRO_CODE_N-1:0] shortened,
     // Least reliable first, each {hard, position, key}
-    output wire [          `TRO_LR*(1+6+5)-1:0] least
+    output wire [           `TRO_LR*(1+6+5)-1:0] least
 );
 
   localparam N = `TRO_CODE_N;
@@ -40,7 +40,7 @@ module tro_sd_least_reliable (
   // Every registered list of the tree: the 16 quads, then the 8, 4 and 2
   // lists of levels 3 to 5, so level l starts at list 2 * QUADS - (2 * QUADS >> l)
   wire [TREE_LISTS*LIST_W-1:0] tree_next;
-  reg  [TREE_LISTS*LIST_W-1:0] tree_reg;
+  reg [TREE_LISTS*LIST_W-1:0] tree_reg;
 
   wire [32*2*ELEMENT_W-1:0] pair;
   genvar index;

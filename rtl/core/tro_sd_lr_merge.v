@@ -9,16 +9,16 @@ module tro_sd_lr_merge #(
     parameter ELEMENT_W = 12,
     parameter KEY_W = 5
 ) (
-    input  wire [                                   A_LENGTH*ELEMENT_W-1:0] list_a,
-    input  wire [                                   B_LENGTH*ELEMENT_W-1:0] list_b,
+    input wire [A_LENGTH*ELEMENT_W-1:0] list_a,
+    input wire [B_LENGTH*ELEMENT_W-1:0] list_b,
     output reg  [((A_LENGTH + B_LENGTH < `TRO_LR) ? A_LENGTH + B_LENGTH : `TRO_LR)*ELEMENT_W-1:0] merged
 );
 
   localparam OUT_LENGTH = (A_LENGTH + B_LENGTH < `TRO_LR) ? A_LENGTH + B_LENGTH : `TRO_LR;
   localparam RANK_W = 4;
 
-  reg [RANK_W-1:0] rank_a [0:A_LENGTH-1];
-  reg [RANK_W-1:0] rank_b [0:B_LENGTH-1];
+  reg [RANK_W-1:0] rank_a[0:A_LENGTH-1];
+  reg [RANK_W-1:0] rank_b[0:B_LENGTH-1];
   integer i;
   integer j;
   integer k;

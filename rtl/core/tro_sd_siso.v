@@ -5,28 +5,28 @@
 // read again from the array at the tap stage, where the line has rotated to
 // the tap group, so the 64 magnitudes need not travel down the pipeline.
 module tro_sd_siso (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Line in
-    input  wire                                  in_valid,
-    input  wire [                           5:0] in_line,
-    input  wire                                  in_columns,
-    input  wire [                           3:0] in_alpha,
-    input  wire [                           3:0] in_beta,
-    input  wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] in_channel,
-    input  wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] in_extrinsic,
+    input wire                                  in_valid,
+    input wire [                           5:0] in_line,
+    input wire                                  in_columns,
+    input wire [                           3:0] in_alpha,
+    input wire [                           3:0] in_beta,
+    input wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] in_channel,
+    input wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] in_extrinsic,
 
     // The same line TAP_STAGE cycles later
-    input  wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] tap_channel,
-    input  wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] tap_extrinsic,
+    input wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] tap_channel,
+    input wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] tap_extrinsic,
 
     // Result
-    output wire                                  out_valid,
-    output wire [                           5:0] out_line,
-    output wire                                  out_none,
-    output wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] out_extrinsic,
-    output wire [              `TRO_CODE_N-1:0] out_decision
+    output wire                              out_valid,
+    output wire [                       5:0] out_line,
+    output wire                              out_none,
+    output wire [`TRO_CODE_N*`TRO_LLR_W-1:0] out_extrinsic,
+    output wire [           `TRO_CODE_N-1:0] out_decision
 );
 
   localparam N = `TRO_CODE_N;
@@ -86,10 +86,10 @@ module tro_sd_siso (
 
   // Control pipeline, index s holds the line in stage register s
   reg [LATENCY:1] valid_reg;
-  reg [5:0] line_reg [1:LATENCY];
+  reg [5:0] line_reg[1:LATENCY];
   reg [LATENCY-1:1] columns_reg;
-  reg [3:0] beta_reg [1:LATENCY-1];
-  reg [3:0] alpha_reg [1:TAP_STAGE];
+  reg [3:0] beta_reg[1:LATENCY-1];
+  reg [3:0] alpha_reg[1:TAP_STAGE];
   integer stage;
 
   always @(posedge clk) begin
@@ -158,15 +158,15 @@ module tro_sd_siso (
     end
   end
 
-  reg [SYN_W-1:0] hard_syndrome_reg [2:LEAST_STAGE];
+  reg [SYN_W-1:0] hard_syndrome_reg[2:LEAST_STAGE];
   reg [LEAST_STAGE:2] hard_parity_reg;
 
   always @(posedge clk) begin
     hard_syndrome_reg[2] <= hard_syndrome;
-    hard_parity_reg[2] <= ^hard_1_reg;
+    hard_parity_reg[2]   <= ^hard_1_reg;
     for (stage = 3; stage <= LEAST_STAGE; stage = stage + 1) begin
       hard_syndrome_reg[stage] <= hard_syndrome_reg[stage-1];
-      hard_parity_reg[stage] <= hard_parity_reg[stage-1];
+      hard_parity_reg[stage]   <= hard_parity_reg[stage-1];
     end
   end
 
@@ -201,7 +201,7 @@ module tro_sd_siso (
   );
 
   reg [N*MAG_W-1:0] magnitude_7_reg;
-  reg [N-1:0] hard_reg [TAP_STAGE+1:TAP_STAGE+HARD_STAGES+1];
+  reg [N-1:0] hard_reg[TAP_STAGE+1:TAP_STAGE+HARD_STAGES+1];
 
   always @(posedge clk) begin
     magnitude_7_reg <= tap_magnitude;
@@ -253,7 +253,7 @@ module tro_sd_siso (
   );
 
   localparam SLOT_W = 1 + POS_W + 1 + MAG_W;
-  reg [SLOTS*SLOT_W-1:0] slot_reg [1:SLOT_STAGES];
+  reg [SLOTS*SLOT_W-1:0] slot_reg[1:SLOT_STAGES];
   reg none_14_reg;
   reg none_15_reg;
 
@@ -290,7 +290,7 @@ module tro_sd_siso (
   );
 
   assign out_valid = valid_reg[LATENCY];
-  assign out_line = line_reg[LATENCY];
-  assign out_none = none_15_reg;
+  assign out_line  = line_reg[LATENCY];
+  assign out_none  = none_15_reg;
 
 endmodule

@@ -4,9 +4,9 @@
 module tro_sd_soft_in (
     input  wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] channel,
     input  wire [    `TRO_CODE_N*`TRO_LLR_W-1:0] extrinsic,
-    input  wire [                          3:0] alpha,
+    input  wire [                           3:0] alpha,
     output wire [`TRO_CODE_N*`TRO_CHANNEL_W-1:0] magnitude,
-    output wire [                `TRO_CODE_N-1:0] hard
+    output wire [               `TRO_CODE_N-1:0] hard
 );
 
   localparam N = `TRO_CODE_N;

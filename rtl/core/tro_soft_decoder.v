@@ -8,26 +8,26 @@
 // at the end of every half-iteration. The load gathers those of the received
 // hard bits in the same way, and a block that checks clean leaves unaltered.
 module tro_soft_decoder (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Block load: eight hold words
-    input  wire                          s_load_valid,
-    output wire                          s_load_ready,
-    input  wire [`TRO_BEAT_IDX_W-1:0]    s_load_beat,
-    input  wire [`TRO_HOLD_W-1:0]        s_load_data,
-    input  wire [`TRO_SOFT_TAG_W-1:0]    s_load_tag,
+    input  wire                       s_load_valid,
+    output wire                       s_load_ready,
+    input  wire [`TRO_BEAT_IDX_W-1:0] s_load_beat,
+    input  wire [    `TRO_HOLD_W-1:0] s_load_data,
+    input  wire [`TRO_SOFT_TAG_W-1:0] s_load_tag,
 
     // Decoded frame: eight frame beats and the outcome
-    output wire                          m_out_valid,
-    input  wire                          m_out_ready,
-    output wire [`TRO_BEAT_IDX_W-1:0]    m_out_beat,
-    output wire [`TRO_FRAME_BEAT_W-1:0]  m_out_data,
-    output wire [`TRO_SOFT_TAG_W-1:0]    m_out_tag,
-    output wire                          m_out_ok,
-    output wire [3:0]                    m_out_half_iterations,
+    output wire                         m_out_valid,
+    input  wire                         m_out_ready,
+    output wire [  `TRO_BEAT_IDX_W-1:0] m_out_beat,
+    output wire [`TRO_FRAME_BEAT_W-1:0] m_out_data,
+    output wire [  `TRO_SOFT_TAG_W-1:0] m_out_tag,
+    output wire                         m_out_ok,
+    output wire [                  3:0] m_out_half_iterations,
 
-    output wire                          busy
+    output wire busy
 );
 
   localparam N = `TRO_CODE_N;
@@ -75,7 +75,7 @@ module tro_soft_decoder (
     reg [SYN_W:0] remainder;
     begin
       line_check = {1'b1, {SYN_W{1'b0}}};
-      remainder = 1;
+      remainder  = 1;
       for (position = HAMMING_N - 1; position >= 0; position = position - 1) begin
         if (line == position[5:0]) begin
           line_check[SYN_W-1:0] = remainder[SYN_W-1:0];
@@ -183,10 +183,10 @@ module tro_soft_decoder (
   always @(posedge clk) begin
     if (!rst_n) begin
       read_columns_reg <= 1'b0;
-      tap_columns_reg <= 1'b0;
+      tap_columns_reg  <= 1'b0;
     end else begin
       read_columns_reg <= rotate_columns_reg ^ half_end;
-      tap_columns_reg <= read_columns_reg;
+      tap_columns_reg  <= read_columns_reg;
     end
   end
 
@@ -233,19 +233,23 @@ module tro_soft_decoder (
 
       // The check is linear, so the shortened bits are taken out after it,
       // which keeps the beat number off the path through the check
-      wire [CHECK_W-1:0] shortened_check = shortened_row ?
-          word_check(load_received & SHORTENED_BITS) : {CHECK_W{1'b0}};
+      wire [CHECK_W-1:0] shortened_check = shortened_row ? word_check(
+          load_received & SHORTENED_BITS
+      ) : {CHECK_W{1'b0}};
       assign load_row_bad[row] = (word_check(load_received) ^ shortened_check) != 0;
 
       if (row < UNITS) begin : g_siso_line
         assign check_line[N*row+:N] = decoding ? siso_decision[N*row+:N] : load_word;
-        assign check_value[CHECK_W*row+:CHECK_W] =
-            decoding ? (siso_valid[row] ? line_check(siso_line[6*row+:6]) : {CHECK_W{1'b0}}) :
-            (load_accept ? line_check(load_line) : {CHECK_W{1'b0}});
+        assign check_value[CHECK_W*row+:CHECK_W] = decoding ? (siso_valid[row] ? line_check(
+            siso_line[6*row+:6]
+        ) : {CHECK_W{1'b0}}) : (load_accept ? line_check(
+            load_line
+        ) : {CHECK_W{1'b0}});
       end else begin : g_load_line
         assign check_line[N*row+:N] = load_word;
-        assign check_value[CHECK_W*row+:CHECK_W] =
-            (load_accept && !decoding) ? line_check(load_line) : {CHECK_W{1'b0}};
+        assign check_value[CHECK_W*row+:CHECK_W] = (load_accept && !decoding) ? line_check(
+            load_line
+        ) : {CHECK_W{1'b0}};
       end
     end
   endgenerate
@@ -288,10 +292,10 @@ module tro_soft_decoder (
   always @(posedge clk) begin
     if (!rst_n) begin
       alpha_reg <= 4'd0;
-      beta_reg <= 4'd0;
+      beta_reg  <= 4'd0;
     end else begin
       alpha_reg <= (half_next < 2) ? 4'd0 : ALPHA_TABLE[4*alpha_index+:4];
-      beta_reg <= BETA_TABLE[4*beta_index+:4];
+      beta_reg  <= BETA_TABLE[4*beta_index+:4];
     end
   end
 

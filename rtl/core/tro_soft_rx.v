@@ -8,7 +8,7 @@ module tro_soft_rx #(
     input wire                              clk,
     input wire                              rst_n,
     input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
-    input wire [             BUNDLES-1:0] bundle_running,
+    input wire [               BUNDLES-1:0] bundle_running,
 
     // Decoded frames from the soft decoders
     input  wire [                  DECODERS-1:0] s_out_valid,
@@ -399,10 +399,10 @@ module tro_soft_rx #(
       soft_fail_reg   <= {PATHS{1'b0}};
     end else begin
       event_valid_reg <= head_path_bit & {PATHS{finish}};
-      crc_error_reg   <= head_path_bit & {PATHS{finish && head_ok && !pass_reg[out_entry_reg]}};
-      flit_rx_reg     <= head_path_bit & {PATHS{store_kept && (outcome_reg == `TRO_OUTCOME_STORED)}};
-      soft_ok_reg     <= head_path_bit & {PATHS{finish && head_ok}};
-      soft_fail_reg   <= head_path_bit & {PATHS{finish && !head_ok}};
+      crc_error_reg <= head_path_bit & {PATHS{finish && head_ok && !pass_reg[out_entry_reg]}};
+      flit_rx_reg <= head_path_bit & {PATHS{store_kept && (outcome_reg == `TRO_OUTCOME_STORED)}};
+      soft_ok_reg <= head_path_bit & {PATHS{finish && head_ok}};
+      soft_fail_reg <= head_path_bit & {PATHS{finish && !head_ok}};
     end
   end
 

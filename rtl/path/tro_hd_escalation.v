@@ -64,7 +64,7 @@ module tro_hd_escalation #(
 
   // Restart drain. It runs on past a restart shorter than the list, with
   // requests held off until the list is empty.
-  reg  drain_reg;
+  reg drain_reg;
   wire drain = restart || drain_reg;
 
   // Waiting escalations, oldest at entry 0

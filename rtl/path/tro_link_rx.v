@@ -1,73 +1,73 @@
 `include "tro_defs.vh"
 
 module tro_link_rx (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    input  wire                               restart,
+    input wire clk,
+    input wire rst_n,
+    input wire restart,
 
     // Configuration and path state
-    input  wire [`TRO_BUNDLE_ID_W-1:0]        cfg_bundle,
+    input wire [`TRO_BUNDLE_ID_W-1:0] cfg_bundle,
     // The position is checked by the path manager in the restart exchange
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`TRO_POSITION_W-1:0]         cfg_position,
+    input wire [ `TRO_POSITION_W-1:0] cfg_position,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                               rx_enable,
-    input  wire                               rx_epoch,
-    input  wire                               bundle_running,
+    input wire                        rx_enable,
+    input wire                        rx_epoch,
+    input wire                        bundle_running,
 
     // Corrected frame and verdict from the hard decoder
-    input  wire                               s_frame_valid,
-    input  wire [`TRO_BEAT_IDX_W-1:0]         s_frame_beat,
-    input  wire [`TRO_FRAME_BEAT_W-1:0]       s_frame_data,
-    input  wire                               s_verdict_valid,
-    input  wire                               s_verdict_ok,
-    input  wire                               s_verdict_escalate,
-    input  wire [`TRO_ARRIVAL_W-1:0]          s_verdict_arrival,
+    input wire                         s_frame_valid,
+    input wire [  `TRO_BEAT_IDX_W-1:0] s_frame_beat,
+    input wire [`TRO_FRAME_BEAT_W-1:0] s_frame_data,
+    input wire                         s_verdict_valid,
+    input wire                         s_verdict_ok,
+    input wire                         s_verdict_escalate,
+    input wire [   `TRO_ARRIVAL_W-1:0] s_verdict_arrival,
 
     // Escalations that ended without a result
-    input  wire                               esc_drop_valid,
-    input  wire [`TRO_ARRIVAL_W-1:0]          esc_drop_arrival,
+    input wire                      esc_drop_valid,
+    input wire [`TRO_ARRIVAL_W-1:0] esc_drop_arrival,
 
     // Soft result event for this path
-    input  wire                               soft_event_valid,
-    input  wire [`TRO_SOFT_EVENT_W-1:0]       soft_event,
+    input wire                         soft_event_valid,
+    input wire [`TRO_SOFT_EVENT_W-1:0] soft_event,
 
     // Flit store write port
-    output wire                               m_wr_req,
-    input  wire                               m_wr_grant,
-    input  wire [`TRO_SLOT_ID_W-1:0]          m_wr_slot,
-    output wire                               m_wr_valid,
-    output wire [`TRO_BEAT_W-1:0]             m_wr_data,
-    output wire                               m_commit_valid,
-    output wire                               m_commit_keep,
-    output wire [`TRO_SLOT_ID_W-1:0]          m_commit_slot,
-    output wire [`TRO_COMMIT_W-1:0]           m_commit_desc,
-    input  wire                               m_commit_done,
-    input  wire [`TRO_OUTCOME_W-1:0]          m_commit_outcome,
+    output wire                      m_wr_req,
+    input  wire                      m_wr_grant,
+    input  wire [`TRO_SLOT_ID_W-1:0] m_wr_slot,
+    output wire                      m_wr_valid,
+    output wire [   `TRO_BEAT_W-1:0] m_wr_data,
+    output wire                      m_commit_valid,
+    output wire                      m_commit_keep,
+    output wire [`TRO_SLOT_ID_W-1:0] m_commit_slot,
+    output wire [ `TRO_COMMIT_W-1:0] m_commit_desc,
+    input  wire                      m_commit_done,
+    input  wire [`TRO_OUTCOME_W-1:0] m_commit_outcome,
 
     // Piggybacked fields, one record per bundle position
-    output wire [`TRO_POSITIONS-1:0]          m_ack_valid,
+    output wire [           `TRO_POSITIONS-1:0] m_ack_valid,
     output wire [`TRO_POSITIONS*`TRO_REC_W-1:0] m_ack_rec,
-    output wire [`TRO_VCS-1:0]                m_credit_valid,
-    output wire [`TRO_VCS*`TRO_CREDIT_W-1:0]  m_credit_count,
-    output wire                               m_ls_valid,
-    output wire [`TRO_LINK_STATE_W-1:0]       m_ls_word,
-    output wire                               m_rx_health_valid,
-    output wire [`TRO_POSITIONS-1:0]          m_rx_health,
-    output wire                               m_ctl_valid,
-    output wire [`TRO_SLOT_W-1:0]             m_ctl_info,
+    output wire [                 `TRO_VCS-1:0] m_credit_valid,
+    output wire [   `TRO_VCS*`TRO_CREDIT_W-1:0] m_credit_count,
+    output wire                                 m_ls_valid,
+    output wire [        `TRO_LINK_STATE_W-1:0] m_ls_word,
+    output wire                                 m_rx_health_valid,
+    output wire [           `TRO_POSITIONS-1:0] m_rx_health,
+    output wire                                 m_ctl_valid,
+    output wire [              `TRO_SLOT_W-1:0] m_ctl_info,
 
     // Receive window offered to the bundle's transmitters
-    output wire [`TRO_WIN_W-1:0]              window,
+    output wire [`TRO_WIN_W-1:0] window,
 
     // Health events
-    output wire                               stat_crc_error,
-    output wire                               stat_nak_sent,
-    output wire                               stat_flit_rx,
-    output wire                               stat_duplicate,
-    output wire                               stat_beyond,
-    output wire                               stat_idle_discard,
-    output wire [2:0]                         pending_count
+    output wire       stat_crc_error,
+    output wire       stat_nak_sent,
+    output wire       stat_flit_rx,
+    output wire       stat_duplicate,
+    output wire       stat_beyond,
+    output wire       stat_idle_discard,
+    output wire [2:0] pending_count
 );
 
   // Link receive of one path. Each hard-decoded frame takes one of four
@@ -401,11 +401,7 @@ module tro_link_rx (
             };
           end else begin
             ack_rec_reg[p*`TRO_REC_W+:`TRO_REC_W] <= {
-              res1_mask,
-              res1_map,
-              res1_ack_nak,
-              res1_ack_base,
-              res1_ack_epoch
+              res1_mask, res1_map, res1_ack_nak, res1_ack_base, res1_ack_epoch
             };
           end
         end
@@ -506,9 +502,9 @@ module tro_link_rx (
   end
 
   assign m_commit_valid = commit_valid_reg;
-  assign m_commit_keep = commit_keep;
-  assign m_commit_slot = commit_slot_reg;
-  assign m_commit_desc = commit_desc_reg;
+  assign m_commit_keep  = commit_keep;
+  assign m_commit_slot  = commit_slot_reg;
+  assign m_commit_desc  = commit_desc_reg;
 
   // The outcome decides the PSN mark. A flit dropped beyond credit stays
   // unmarked, and one held back while the bundle is not running is marked.

@@ -48,14 +48,14 @@ module tro_lrx_window (
 
   // Window state, held empty while the path does not receive
   wire hold_empty = clear || !rx_enable;
-  reg  [`TRO_PSN_W-1:0] base_reg;
-  reg  [    WINDOW-1:0] map_reg;
-  reg  [           1:0] round_reg;
+  reg [`TRO_PSN_W-1:0] base_reg;
+  reg [WINDOW-1:0] map_reg;
+  reg [1:0] round_reg;
 
   // Accumulator
-  reg  [ PSN_SPACE-1:0] acc_marks_reg;
-  reg                   acc_low_valid_reg;
-  reg  [`TRO_PSN_W-1:0] acc_low_reg;
+  reg [PSN_SPACE-1:0] acc_marks_reg;
+  reg acc_low_valid_reg;
+  reg [`TRO_PSN_W-1:0] acc_low_reg;
 
   wire [`TRO_PSN_W-1:0] acc_low_step = low_psn - acc_low_reg;
   wire low_newer_acc = (acc_low_step != 0) && (acc_low_step < HALF_SPACE);
@@ -183,7 +183,7 @@ module tro_lrx_window (
   end
 
   // Next PSN of the newest control flit
-  reg                  next_valid_reg;
+  reg next_valid_reg;
   reg [`TRO_PSN_W-1:0] next_psn_reg;
 
   wire [`TRO_PSN_W-1:0] next_step = next_psn_reg - base_reg;
@@ -226,8 +226,7 @@ module tro_lrx_window (
   reg nak_rise_reg;
   reg [CHANGED_W-1:0] changed_count_reg;
 
-  wire nak_next = !hold_empty && !pending && !base_on_way &&
-      ((|map_reg[WINDOW-1:1]) || next_ahead);
+  wire nak_next = !hold_empty && !pending && !base_on_way && ((|map_reg[WINDOW-1:1]) || next_ahead);
   wire window_moved = (base_reg != win_base_reg) || (map_reg != win_map_reg) ||
       (nak_next != win_nak_reg);
 
