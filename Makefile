@@ -66,7 +66,7 @@ help:
 	@echo "make gls       benches on the synthesized netlists, from X (outside CI)"
 	@echo "make pnr       layout at reduced sizes"
 
-OPEN_TOOLS := verilator slang $(PYTHON) g++ shuf timeout
+OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) g++ shuf timeout
 
 check-tools:
 	@missing=""; \
@@ -84,7 +84,9 @@ pair_lists = $(LISTS_$(patsubst %/,%,$(dir $(1))))
 pair_top = $(notdir $(1))
 
 # Lint
-LINT_RESULTS := $(foreach pair,$(PAIRS),$(BUILD)/lint/$(pair).verilator $(BUILD)/lint/$(pair).slang)
+RTL_SOURCES := $(wildcard rtl/*.vh rtl/*/*.v)
+FORMAT_RESULTS := $(foreach file,$(RTL_SOURCES),$(BUILD)/lint/format/$(file))
+LINT_RESULTS := $(foreach pair,$(PAIRS),$(BUILD)/lint/$(pair).verilator $(BUILD)/lint/$(pair).slang) $(FORMAT_RESULTS)
 
 lint: $(LINT_RESULTS)
 	@$(PYTHON) scripts/summarize --label lint $(if $(MISSING_TOPS),--missing "no tops found for $(MISSING_TOPS)") $(LINT_RESULTS)
@@ -92,6 +94,10 @@ lint: $(LINT_RESULTS)
 $(BUILD)/lint/%.verilator: FORCE
 	@scripts/check --key lint:$*:verilator --out $@ -- \
 	  verilator --lint-only -Wall -Irtl -y $(MACRO_MODELS) $(LINT_WAIVERS) $(addprefix -f ,$(call pair_lists,$*)) --top-module $(call pair_top,$*)
+
+# Every RTL file stays as Verible formats it
+$(BUILD)/lint/format/%: FORCE
+	@scripts/check --key format:$* --out $@ -- verible-verilog-format --verify $*
 
 $(BUILD)/lint/%.slang: FORCE
 	@scripts/check --key lint:$*:slang --out $@ -- \
