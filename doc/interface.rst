@@ -180,11 +180,15 @@ path goes DOWN or STANDBY), ``m_tx_valid`` falls with it whatever
 sends only control flits by then, and a path that goes DOWN replays its open
 flits elsewhere, so nothing is lost.
 
-The APB slave has no wait states. In the access phase (``s_apb_psel`` and
-``s_apb_penable`` high) ``s_apb_pready`` is high, so a transfer always takes
-two cycles. A write takes effect at the clock edge that ends the
-access phase, and a read returns the register value of the access phase.
-All outputs of the block are driven from registers.
+The APB slave inserts one wait state into every transfer. In the first
+cycle of the access phase (``s_apb_psel`` and ``s_apb_penable`` high)
+``s_apb_pready`` is low, and in the second it is high, so a transfer always
+takes three cycles. The wait state gives the address decode and the read
+multiplexer a cycle of their own at 533 MHz. A write takes effect at the clock
+edge that ends the access phase, and a read returns the register value of the
+first cycle of the access phase, which for counters and interrupt bits
+includes the events of the cycle before it. All outputs of the block are
+driven from registers.
 
 Reset
 -----
@@ -207,8 +211,8 @@ reset is the first cycle with ``rst_n`` high, and the inputs are taken from
 that cycle on:
 
 * an APB setup phase in that cycle is followed by an access phase that
-  completes with ``s_apb_pready`` high in the next cycle, and a read sees the
-  reset value,
+  completes with ``s_apb_pready`` high in its second cycle, and a read sees
+  the reset value,
 * ``s_rx_valid`` is ignored, because all paths start unpowered,
 * ``m_tx_valid`` stays low until a path is enabled and powered.
 
@@ -737,25 +741,22 @@ bundle. Bundle position p (0 to 3) owns the 4-bit group at word bits 4p to
      - 4p+3
      - Position p is in its restart exchange at the sender
    * - ``COUNTER``
-     - 19:16
-     - Change counter, incremented by one each time any other field of the
-       word changes
+     - 23:16
+     - Change counter, incremented by one (modulo 256) each time any other
+       field of the word changes
    * - ``PSN_LOW``
-     - 26:20
+     - 30:24
      - Oldest PSN that the sender still holds open on the path that carries
        this flit, or its next PSN when none is open
    * - ``INIT``
-     - 27
+     - 31
      - The sender is initializing the bundle
-   * - ``RESERVED``
-     - 31:28
-     - Zero
 
 ``PSN_LOW`` can change from flit to flit and does not bump the counter. A
 position whose path is not configured at the sender shows DOWN.
 
 For example, position 0 up, position 1 draining with park intent, counter 5
-and PSN_LOW 17 give the word 0x01150052.
+and PSN_LOW 17 give the word 0x11050052.
 
 Control flits
 ~~~~~~~~~~~~~
@@ -985,7 +986,11 @@ first sent the flit, also while another path replays it.
 
 A marked data entry is replayed ahead of any new flit. It goes on the usable
 path of the bundle with the lowest health figure, other than the path of its
-current transmission (ties go to the lower position). When the path of its
+current transmission. An ACTIVE path wins over a DEGRADED one, and then the
+lower figure H wins. The scheduler reads H from a register that the path
+manager updates, so a choice may use a figure up to two cycles old. Ties go
+round robin over the bundle's positions: among the tied paths, the first
+position after the one that took the bundle's last replay wins. When the path of its
 current transmission is the only usable one, the replay goes out on it. When
 no path is usable, the entry waits. When the only other path is STANDBY, the
 replay goes out on the original path if it is usable, and the standby path is
@@ -1110,11 +1115,12 @@ delayed by up to 112 cycles of skew between paths is still ordered correctly.
 The receiver keeps the newest counter it has applied for the bundle.
 
 * A word whose counter is newer than or equal to the newest is applied, and
-  its counter becomes the newest. An equal counter normally repeats the word
-  already applied, and applying it again changes nothing. A hard-decoded word
-  is at most 112 cycles old and 16 counter values take at least 256 cycles,
-  so an equal counter on a different word can only mean that the sender has
-  moved on by 16 values, and that word is the newer one.
+  its counter becomes the newest. A counter c is newer than the newest n when
+  (c - n) mod 256 is between 1 and 127. An equal counter normally repeats the
+  word already applied, and applying it again changes nothing. A hard-decoded
+  word is at most 112 cycles old and 256 counter values take at least 4,096
+  cycles, so an equal counter on a different word can only mean that the
+  sender has moved on by 256 values, and that word is the newer one.
 * A word with ``RESTART`` set for the position of the path that carried it, or
   with ``INIT`` set, is applied whatever its counter, and its counter becomes
   the newest. This lets one end be reset alone.
@@ -1123,6 +1129,15 @@ The receiver keeps the newest counter it has applied for the bundle.
 
 Applying a word updates the partner's park intent, transmit state and restart
 flag for all positions.
+
+A receiver that missed 128 or more counter steps would take newer words as
+older. That takes at least 128 x 16 - 112 = 1,936 cycles without an applied
+word. While a path of the bundle is up, the receive silence rule (see `Going
+down`_) takes it DOWN after at most ``SILENCE_LIMIT`` cycles without a
+hard-decoded flit, and ``SILENCE_LIMIT`` cannot be set above 1,023. When no
+path of the bundle is up, the next word applied comes from a restart exchange
+and carries ``RESTART``, which is applied whatever its counter. So a receiver
+never misses 128 steps.
 
 Restart exchange
 ~~~~~~~~~~~~~~~~
@@ -1193,7 +1208,13 @@ answering, or running when it is neither.
      - Flows on the bundle only while it is running. A data flit that
        arrives while the bundle is not running is discarded and counted with
        the initialization discards. The flit that ends answering is applied
-       first and then taken as data.
+       first and then taken as data. A soft-decoded data flit is written to
+       its store slot over several cycles. It is kept only if its bundle was
+       running in every cycle from the one in which its slot is granted to
+       the commit, with no initialization or bundle timeout in between.
+       Otherwise it is discarded with its slot and counted with the
+       initialization discards, since its BSN belongs to the bundle's
+       previous numbering.
 
 When an end initializes a bundle, and at a bundle timeout, it also closes
 every open PSN entry of the bundle's paths, without replaying them, and
@@ -1334,6 +1355,8 @@ A path goes DOWN at once from any other state when:
 
 * its enable bit is cleared,
 * it loses lock,
+* it keeps lock but no block of the path passes the hard flit check for
+  ``SILENCE_LIMIT`` consecutive cycles (receive silence, see below),
 * its power acknowledgment times out,
 * H exceeds ``HEALTH_DOWN`` while the path is ACTIVE, DEGRADED or
   DRAINING (H only falls as blocks arrive, so a path that restarts with a
@@ -1343,6 +1366,18 @@ A path goes DOWN at once from any other state when:
 * the restart exchange finds a bundle or position mismatch,
 * it is up and a link-state word on it shows ``RESTART`` for its position,
 * it stays WAKING for ``WAKE_TIMEOUT`` cycles.
+
+Every powered end sends blocks back to back, so a locked path whose line
+carries no good block for a long time has a fault that lane lock does not
+see (a partner that stopped sending but still drives markers, or a line so
+noisy that every block escalates). The silence timer of a path runs from the
+cycle it gains lock, restarts at every block of the path that passes the
+hard-decoded flit check (data or control, CRC good, any epoch), and stops while
+the path has no lock. When it reaches ``SILENCE_LIMIT`` the path goes DOWN and
+its open entries are marked for replay, as for a lock loss. A soft-decoded
+block does not restart the timer, because its link-state word is ignored.
+Receive silence is counted in the path's ``DOWN`` counter and raises the
+``PATH_DOWN`` interrupt like any other entry into DOWN.
 
 Entering DOWN restarts the path and drops ``phy_pwr_req``. The path leaves
 DOWN for WAKING when it is enabled, ``phy_pwr_ack`` is low, ``RESTART_HOLDOFF``
@@ -1464,8 +1499,8 @@ Errors
      - Ignored, except ``PSN_LOW``
    * - Bundle or position mismatch in the restart exchange
      - Path DOWN, counted, interrupt
-   * - Lock loss, power rise timeout, H over ``HEALTH_DOWN``, repeated
-       timeouts, wake timeout
+   * - Lock loss, receive silence, power rise timeout, H over
+       ``HEALTH_DOWN``, repeated timeouts, wake timeout
      - Path DOWN, open entries marked for replay, restart after the hold-off
    * - Power fall timeout
      - Counted, interrupt
@@ -1623,8 +1658,8 @@ so a new threshold or table entry applies to the next decision that uses it.
 Register map
 ~~~~~~~~~~~~
 
-p is a path (0 to 7), b a bundle (0 to 3), v a VC (0 request, 1 response)
-and n a destination node (0 to 15).
+p is a path (0 to 7), b a bundle (0 to 3), v a VC (0 request, 1 response),
+n a destination node (0 to 15) and d a soft decoder (0 or 1).
 
 .. list-table::
    :header-rows: 1
@@ -1684,6 +1719,24 @@ and n a destination node (0 to 15).
      - 0x00000000
      - built
      - Enabled interrupt events
+   * - 0x020
+     - ``ESC_STATUS``
+     - RO
+     - 0x00000000
+     - built
+     - Escalation queue occupancy
+   * - 0x024
+     - ``ESC_REFUSED``
+     - Counter
+     - 0x00000000
+     - built
+     - Escalations refused by a full queue
+   * - 0x028 + 4d
+     - ``SOFT_STATUS[d]``
+     - RO
+     - 0x00000000
+     - built
+     - Soft decoder state and last block
    * - 0x040 + 4p
      - ``PATH_CFG[p]``
      - RW
@@ -1798,6 +1851,12 @@ and n a destination node (0 to 15).
      - 0x00000400
      - built
      - Time in DOWN before a restart
+   * - 0x138
+     - ``SILENCE_LIMIT``
+     - RW
+     - 0x00000200
+     - built
+     - Receive silence limit
    * - 0x200 + 0x40p + 4i
      - ``PATH_CNT[p][i]``
      - Counter
@@ -1810,9 +1869,27 @@ and n a destination node (0 to 15).
      - 0x00000000
      - built
      - Bundle counters, i from 0 to 4
+   * - 0x500 + 4p
+     - ``PATH_QUEUE[p]``
+     - RO
+     - 0x00000000
+     - built
+     - Pending blocks and replay occupancy
+   * - 0x540 + 8b + 4v
+     - ``BACKLOG[b][v]``
+     - RO
+     - 0x00000000
+     - built
+     - Switch backlog per output bundle and VC
+   * - 0x580 + 8p + 4i
+     - ``RX_CNT[p][i]``
+     - Counter
+     - 0x00000000
+     - built
+     - Receive adapter counters, i 0 or 1
 
-All other addresses are unmapped, including 0x23C + 0x40p and 0x414 to
-0x41C + 0x20b.
+All other addresses are unmapped, including 0x23C + 0x40p, 0x414 to
+0x41C + 0x20b, 0x030 to 0x03C and 0x13C.
 
 Identification and sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2040,10 +2117,16 @@ Health and power settings
      - 19:0
      - 1,024
      - ``RESTART_HOLDOFF``
+   * - ``SILENCE_LIMIT``
+     - ``CYCLES``
+     - 9:0
+     - 512
+     - ``SILENCE_LIMIT``, cycles without a hard-decoded block before a
+       locked path goes DOWN
 
 
-A write of zero to a weight, a timeout, a hold time, ``DRAIN_LIMIT`` or
-``RESTART_HOLDOFF`` is refused. Zero is accepted in ``HEALTH_DOWN.TIMEOUTS``,
+A write of zero to a weight, a timeout, a hold time, ``DRAIN_LIMIT``,
+``RESTART_HOLDOFF`` or ``SILENCE_LIMIT`` is refused. Zero is accepted in ``HEALTH_DOWN.TIMEOUTS``,
 where it turns the consecutive-timeout rule off. With the default weights a DEGRADED path carries one seventeenth of a
 two-path bundle's new flits, under the 10% that the bad-path requirement asks.
 
@@ -2121,6 +2204,48 @@ Status
 
 All bundles are requesting after reset, which gives ``BUNDLE_STATUS`` its
 reset value of 0x00000100.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 10 46
+
+   * - Register
+     - Field
+     - Bits
+     - Content
+   * - ``ESC_STATUS``
+     - ``OCCUPANCY``
+     - 2:0
+     - Escalation queue entries that hold a block, from the grant of the copy to the end of the decoder load
+   * - ``SOFT_STATUS[d]``
+     - ``BUSY``
+     - 0
+     - The decoder holds a block, from its first load cycle to its last unload cycle
+   * - ``SOFT_STATUS[d]``
+     - ``HALF_ITERATIONS``
+     - 7:4
+     - Half-iterations run on the last block the decoder finished, 1 to 8, zero before the first
+   * - ``PATH_QUEUE[p]``
+     - ``PENDING``
+     - 2:0
+     - Blocks of the path in the escalation queue or a soft decoder
+   * - ``PATH_QUEUE[p]``
+     - ``REPLAY_DATA``
+     - 13:8
+     - Data entries of the path's replay buffer in use
+   * - ``PATH_QUEUE[p]``
+     - ``REPLAY_PSN``
+     - 22:16
+     - Open PSN entries of the path's replay buffer
+   * - ``BACKLOG[b][v]``
+     - ``FLITS``
+     - 9:0
+     - Flits released to output bundle b and VC v that the switch scheduler has not yet granted
+
+Status registers are sampled. A read returns the value of the first cycle of
+the access phase, so a test compares it with its own count only where the
+count cannot change around that cycle, or allows for the events of the
+cycles around it.
+
 
 Counters
 ~~~~~~~~
@@ -2200,6 +2325,25 @@ Counters
    * - 4
      - ``INIT_DISCARD``
      - Flits discarded when the partner initialized the bundle
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - i
+     - Receive adapter counter
+     - Counts
+   * - 0
+     - ``DESKEW_ERROR``
+     - Times all four lanes were locked but the latest lane's marker was more
+       than 16 valid beats behind the earliest, so the lanes dropped lock
+   * - 1
+     - ``LOCK_LOSS``
+     - Times the path lock was dropped after three consecutive missed markers
+
+``ESC_REFUSED`` counts escalation requests of all paths that found every
+queue entry taken. A copy abandoned after it was granted is not a refusal.
+Both are counted in the path's ``OVERFLOW`` counter.
 
 A counter may see several events in one cycle (two store classifications, for
 example) and adds all of them. ``CRC_ERROR`` and ``FLIT_RX`` of one path can
