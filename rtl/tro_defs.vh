@@ -113,11 +113,10 @@
 `define TRO_LS_PARK 0
 `define TRO_LS_TX_STATE 2:1
 `define TRO_LS_RESTART 3
-`define TRO_LS_COUNTER 19:16
-`define TRO_LS_PSN_LOW 26:20
-`define TRO_LS_INIT 27
-`define TRO_LS_RESERVED 31:28
-`define TRO_LS_COUNTER_W 4
+`define TRO_LS_COUNTER 23:16
+`define TRO_LS_PSN_LOW 30:24
+`define TRO_LS_INIT 31
+`define TRO_LS_COUNTER_W 8
 
 `define TRO_TX_STATE_W 2
 `define TRO_TX_DOWN 2'd0

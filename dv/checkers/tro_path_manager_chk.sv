@@ -339,10 +339,10 @@ module tro_path_manager_chk #(
       a_word_counter_bump :
       assert property (@(posedge clk) after_reset && was_settled2 && cfg_steady
           && {word[`TRO_LS_INIT], word[15:0]} != {word_prev[`TRO_LS_INIT], word_prev[15:0]} |->
-          word[`TRO_LS_COUNTER] == word_prev[`TRO_LS_COUNTER] + 4'd1);
+          word[`TRO_LS_COUNTER] == word_prev[`TRO_LS_COUNTER] + `TRO_LS_COUNTER_W'(1));
 
       a_word_psn_low_zero :
-      assert property (@(posedge clk) after_reset |-> word[`TRO_LS_PSN_LOW] == '0 && word[`TRO_LS_RESERVED] == '0);
+      assert property (@(posedge clk) after_reset |-> word[`TRO_LS_PSN_LOW] == '0);
     end
   endgenerate
 

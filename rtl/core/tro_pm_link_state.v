@@ -40,6 +40,7 @@ module tro_pm_link_state #(
 
   localparam FIELDS_W = `TRO_POSITIONS * `TRO_LS_PATH_W;
   localparam COUNT_W = `TRO_LS_COUNTER_W;
+  localparam COUNT_LSB = FIELDS_W;
   localparam HOLD_W = 4;
   localparam [HOLD_W-1:0] HOLD_LAST = 4'd15;
 
@@ -111,7 +112,6 @@ module tro_pm_link_state #(
 
       // PSN_LOW is filled in by each path's transmitter
       assign word_out[gb*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W] = {
-        4'b0000,
         init_reg[gb],
         {`TRO_PSN_W{1'b0}},
         counter_reg[gb*COUNT_W+:COUNT_W],
@@ -141,7 +141,7 @@ module tro_pm_link_state #(
   reg [PATHS-1:0] rx_forced;
   always @* begin
     for (p = 0; p < PATHS; p = p + 1) begin
-      rx_counter[p*COUNT_W+:COUNT_W] = ls_word[p*`TRO_LINK_STATE_W+16+:COUNT_W];
+      rx_counter[p*COUNT_W+:COUNT_W] = ls_word[p*`TRO_LINK_STATE_W+COUNT_LSB+:COUNT_W];
       rx_forced[p] = ls_word[p*`TRO_LINK_STATE_W+`TRO_LS_INIT] || ls_word[p*
       `TRO_LINK_STATE_W
       +rx_position[p*`TRO_POSITION_W+:`TRO_POSITION_W]*

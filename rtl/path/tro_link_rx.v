@@ -84,7 +84,6 @@ module tro_link_rx (
   localparam WORD_ADDR_W = 3;
   localparam PREV_W = `TRO_FRAME_BEAT_W - `TRO_HDR_W;
   localparam CHUNK_LSB_W = 6;
-  localparam PSN_LOW_LSB = 20;
   localparam PENDING_W = 3;
   localparam PENDING_TOTAL_W = 5;
   localparam ARRIVALS = 1 << `TRO_ARRIVAL_W;
@@ -675,7 +674,7 @@ module tro_link_rx (
       .rx_epoch       (rx_epoch),
       .pending        (pending_total_reg != 0),
       .low_valid      (taken_current),
-      .low_psn        (check_link_state[PSN_LOW_LSB+:`TRO_PSN_W]),
+      .low_psn        (check_link_state[`TRO_LS_PSN_LOW]),
       .next_valid     (taken_current && res2_control_reg),
       .next_psn       (ctl_info_reg[NEXT_PSN_LSB+:`TRO_PSN_W]),
       .mark_hard_valid(mark_hard),

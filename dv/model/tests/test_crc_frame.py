@@ -81,7 +81,7 @@ def test_pack_unpack_round_trip():
     assert unpacked["crc_ok"]
     assert unpacked["header"] == {**header, "reserved": 0}
     assert unpacked["slots"] == slots
-    assert unpacked["link_state"] == {**state, "reserved": 0}
+    assert unpacked["link_state"] == state
     lsb, width = defs.field("TRO_HDR_PSN")
     assert int("".join(str(b) for b in bits[lsb:lsb + width][::-1]), 2) == 127
 

@@ -32,7 +32,7 @@ module tb_partner_loop;
 
   // Worked examples of the interface specification
   localparam logic [63:0] EXAMPLE_HEADER = 64'h13e840b7853af02c;
-  localparam logic [31:0] EXAMPLE_LINK_STATE = 32'h01150052;
+  localparam logic [31:0] EXAMPLE_LINK_STATE = 32'h11050052;
   localparam logic [31:0] CRC_CHECK_VALUE = 32'hcbf43926;
   localparam string CRC_CHECK_TEXT = "123456789";
 
@@ -255,7 +255,7 @@ module tb_partner_loop;
     word[0*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] = `TRO_TX_UP;
     word[1*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W] = `TRO_TX_DRAINING;
     word[1*`TRO_LS_PATH_W+`TRO_LS_PARK] = 1'b1;
-    word[`TRO_LS_COUNTER] = 4'd5;
+    word[`TRO_LS_COUNTER] = `TRO_LS_COUNTER_W'(5);
     word[`TRO_LS_PSN_LOW] = 7'd17;
     check(word == EXAMPLE_LINK_STATE, $sformatf("link-state example gives %08h", word));
 
