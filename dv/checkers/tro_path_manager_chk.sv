@@ -22,7 +22,9 @@ module tro_path_manager_chk #(
     input logic [                     PATHS-1:0] verdict_escalate,
     input logic [                     PATHS-1:0] nak_event,
     input logic [                     PATHS-1:0] timeout_event,
+    input logic [                     PATHS-1:0] lock,
     input logic [                     PATHS-1:0] lock_lost,
+    input logic [                           9:0] cfg_silence_limit,
     input logic [                     PATHS-1:0] rx_health_valid,
     input logic [      PATHS*`TRO_POSITIONS-1:0] ack_valid,
     input logic [                     PATHS-1:0] window_empty,
@@ -282,6 +284,19 @@ module tro_path_manager_chk #(
       a_mismatch_down :
       assert property (@(posedge clk) after_reset && ev_mismatch[gp] |-> down);
 
+      // Receive silence: locked cycles since lock or since the last block
+      // that passed the hard flit check
+      int unsigned quiet;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !lock[gp] || ls_valid[gp]) quiet <= 0;
+        else quiet <= quiet + 1;
+      end
+
+      a_silence_down :
+      assert property (@(posedge clk) after_reset && lock[gp] && quiet >= cfg_silence_limit
+          && (waking || usable || draining) |=> down)
+      else $error("path_manager: path %0d stayed up through %0d silent locked cycles", gp, quiet);
+
       // Epochs
       a_tx_epoch_flips_on_wake :
       assert property (@(posedge clk) after_reset && was_settled && tx_epoch[gp] != tx_epoch_prev |-> waking && !was_waking);
@@ -422,7 +437,9 @@ bind tro_path_manager tro_path_manager_chk #(
     .verdict_escalate (verdict_escalate),
     .nak_event        (nak_event),
     .timeout_event    (timeout_event),
+    .lock             (lock),
     .lock_lost        (lock_lost),
+    .cfg_silence_limit(cfg_silence_limit),
     .rx_health_valid  (rx_health_valid),
     .ack_valid        (ack_valid),
     .window_empty     (window_empty),

@@ -39,16 +39,14 @@ module tro_path_manager #(
     input wire [                      19:0] cfg_power_timeout,
     input wire [                      19:0] cfg_wake_timeout,
     input wire [                      19:0] cfg_holdoff,
+    input wire [                       9:0] cfg_silence_limit,
 
     // PHY power handshake
     output wire [PATHS-1:0] phy_pwr_req,
     input  wire [PATHS-1:0] phy_pwr_ack,
 
-    // Receive status and health events per path. Lock is judged through
-    // lock_lost alone.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Receive status and health events per path
     input wire [                 PATHS-1:0] lock,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                 PATHS-1:0] lock_lost,
     input wire [                 PATHS-1:0] verdict_valid,
     input wire [PATHS*`TRO_CORRECTED_W-1:0] verdict_corrected,
@@ -137,6 +135,7 @@ module tro_path_manager #(
   localparam H_W = `TRO_HEALTH_W;
   localparam PSN_W = `TRO_PSN_W;
   localparam REC_W = `TRO_REC_W;
+  localparam SILENCE_W = 10;
 
   // A drain is judged only after the last offer to the path has settled
   localparam [TIMER_W-1:0] DRAIN_SETTLE = 20'd8;
@@ -354,6 +353,11 @@ module tro_path_manager #(
       wire rise_expired = pwr_req_reg && !phy_pwr_ack[gp] && power_expired;
       wire fall_expired = !pwr_req_reg && phy_pwr_ack[gp] && power_expired && !fall_reported_reg;
 
+      // Receive silence. The timer counts locked cycles since lock or
+      // since the last block that passed the hard flit check.
+      reg [SILENCE_W-1:0] silence_reg;
+      wire silence_expired = lock[gp] && silence_reg >= cfg_silence_limit;
+
       // Restart exchange
       wire ctl_restart_req = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_REQ];
       wire ctl_restart_ack = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_ACK];
@@ -370,7 +374,7 @@ module tro_path_manager #(
       // on the control flits of its restart exchange.
       wire fault = !cfg_path_enable[gp] || lock_lost[gp] || rise_expired || mismatch
                 || wake_expired || (up && word_restart) || (up && over_down[gp])
-                || timeouts_down[gp];
+                || timeouts_down[gp] || silence_expired;
 
       // Drain and park
       wire [COUNT_W-1:0] newest_distance = bundle_newest - drained_newest_reg;
@@ -529,6 +533,7 @@ module tro_path_manager #(
           phase_timer_reg <= {TIMER_W{1'b0}};
           power_timer_reg <= {TIMER_W{1'b0}};
           fall_reported_reg <= 1'b0;
+          silence_reg <= {SILENCE_W{1'b0}};
           accepted_reg <= 1'b0;
           acked_reg <= 1'b0;
           wake_pending_reg <= 1'b0;
@@ -579,6 +584,12 @@ module tro_path_manager #(
             if (fall_expired) begin
               fall_reported_reg <= 1'b1;
             end
+          end
+
+          if (!lock[gp] || ls_valid[gp]) begin
+            silence_reg <= {SILENCE_W{1'b0}};
+          end else if (!silence_expired) begin
+            silence_reg <= silence_reg + 1'b1;
           end
 
           accepted_reg <= next_accepted;

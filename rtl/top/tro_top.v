@@ -80,6 +80,8 @@ module tro_top #(
   wire [19:0] cfg_power_timeout;
   wire [19:0] cfg_wake_timeout;
   wire [19:0] cfg_holdoff;
+  wire [9:0] cfg_silence_limit;
+  assign cfg_silence_limit = 10'd512;
 
   // Path control from the path manager
   wire [PATHS*`TRO_PSTATE_W-1:0] path_state;
@@ -719,6 +721,7 @@ module tro_top #(
       .cfg_power_timeout      (cfg_power_timeout),
       .cfg_wake_timeout       (cfg_wake_timeout),
       .cfg_holdoff            (cfg_holdoff),
+      .cfg_silence_limit      (cfg_silence_limit),
       .phy_pwr_req            (phy_pwr_req),
       .phy_pwr_ack            (phy_pwr_ack),
       .lock                   (lock),
