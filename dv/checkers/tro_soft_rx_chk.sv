@@ -10,6 +10,8 @@ module tro_soft_rx_chk #(
     input logic                                  clk,
     input logic                                  rst_n,
     input logic [                   BUNDLES-1:0] bundle_running,
+    input logic [                   BUNDLES-1:0] bundle_init,
+    input logic [                   BUNDLES-1:0] bundle_flush,
     input logic [                  DECODERS-1:0] s_out_valid,
     input logic [                  DECODERS-1:0] s_out_ready,
     input logic [  DECODERS*`TRO_BEAT_IDX_W-1:0] s_out_beat,
@@ -32,7 +34,8 @@ module tro_soft_rx_chk #(
     input logic [                     PATHS-1:0] stat_crc_error,
     input logic [                     PATHS-1:0] stat_flit_rx,
     input logic [                     PATHS-1:0] stat_soft_ok,
-    input logic [                     PATHS-1:0] stat_soft_fail
+    input logic [                     PATHS-1:0] stat_soft_fail,
+    input logic [                     PATHS-1:0] stat_discard
 );
 
   localparam int BEATS = `TRO_FRAME_BEATS;
@@ -59,12 +62,20 @@ module tro_soft_rx_chk #(
   logic [`TRO_OUTCOME_W-1:0] outcome;
   logic [`TRO_SLOT_ID_W-1:0] grant_slot;
   logic [BUNDLES-1:0] running_before;
+  logic [BUNDLES-1:0] steady_before;
+  logic [BUNDLES-1:0] steady;
+  logic [BUNDLES-1:0] pulse_before;
   bit expect_keep;
+  bit tracking;
+  bit window_spoiled;
+  bit request_before;
+  int bundle;
   logic [DECODERS-1:0] take;
 
   assign take = s_out_valid & s_out_ready;
 
   always @(posedge clk) begin
+    steady = running_before & ~bundle_init & ~bundle_flush;
     if (!rst_n) begin
       results.delete();
       open_source = -1;
@@ -74,7 +85,41 @@ module tro_soft_rx_chk #(
       granted = 0;
       outcome_seen = 0;
       expect_keep = 0;
+      tracking = 0;
+      window_spoiled = 0;
     end else begin
+      // Keep tracking. A flit is kept only if its bundle ran, one cycle
+      // late, with no initialization or timeout pulse from the cycle before
+      // its first request to the cycle the store took its commit.
+      bundle = int'(m_commit_desc[`TRO_COMMIT_BUNDLE]);
+      if (m_wr_req && !request_before) begin
+        expect_keep = steady_before[bundle];
+        window_spoiled = pulse_before[bundle];
+        tracking = 1;
+      end
+      if (tracking && !m_commit_done) begin
+        expect_keep = expect_keep && steady[bundle];
+        if (bundle_init[bundle] || bundle_flush[bundle]) window_spoiled = 1;
+      end
+      if (m_commit_valid && !m_commit_done) begin
+        a_commit_keep_window :
+        assert (m_commit_keep == expect_keep)
+        else
+          $error(
+              "tro_soft_rx: commit keep %0d for bundle %0d, expected %0d from the request on",
+              m_commit_keep,
+              bundle,
+              expect_keep
+          );
+        a_commit_spoiled_dropped :
+        assert (!(window_spoiled && m_commit_keep))
+        else
+          $error(
+              "tro_soft_rx: flit of bundle %0d kept after an initialization or timeout in its window",
+              bundle
+          );
+      end
+
       // Frame beats, one decoder at a time and in order
       for (int d = 0; d < DECODERS; d++) begin
         if (take[d]) begin
@@ -129,8 +174,6 @@ module tro_soft_rx_chk #(
         else $error("tro_soft_rx: gap in the store words");
       end
       if (m_wr_grant && m_wr_req) begin
-        // The bundle state is taken one cycle late, at the grant
-        expect_keep = running_before[m_commit_desc[`TRO_COMMIT_BUNDLE]];
         granted = 1;
         grant_slot = m_wr_slot;
         write_words = 0;
@@ -140,15 +183,6 @@ module tro_soft_rx_chk #(
         a_commit_granted :
         assert (granted && m_commit_slot == grant_slot)
         else $error("tro_soft_rx: commit without its grant or slot");
-        a_commit_keep_running :
-        assert (m_commit_keep == expect_keep)
-        else
-          $error(
-              "tro_soft_rx: commit keep %0d for bundle %0d, running %0d at the grant",
-              m_commit_keep,
-              m_commit_desc[`TRO_COMMIT_BUNDLE],
-              expect_keep
-          );
       end
       if (m_commit_valid && m_commit_done) begin
         outcome_seen = 1;
@@ -194,14 +228,25 @@ module tro_soft_rx_chk #(
           assert (!(granted && outcome_seen && expect_keep && outcome != `TRO_OUTCOME_BEYOND) ||
                   event_data[`TRO_SOFT_DATA])
           else $error("tro_soft_rx: stored flit without DATA in its event");
+          a_dropped_counted :
+          assert (!(granted && !expect_keep) || stat_discard == event_valid)
+          else $error("tro_soft_rx: flit dropped in its store window and not counted");
+          a_counted_dropped :
+          assert (!(|stat_discard) || !(granted && expect_keep))
+          else $error("tro_soft_rx: kept flit counted as a discard");
           results.pop_front();
         end
         granted = 0;
         outcome_seen = 0;
         write_words = 0;
+        tracking = 0;
+        window_spoiled = 0;
       end
     end
     running_before = rst_n ? bundle_running : '0;
+    steady_before = rst_n ? steady : '0;
+    pulse_before = rst_n ? bundle_init | bundle_flush : '0;
+    request_before = rst_n && m_wr_req;
   end
 
   a_reset_quiet :
@@ -245,6 +290,11 @@ module tro_soft_rx_chk #(
       (stat_soft_ok & stat_soft_fail) == '0 && (stat_crc_error & ~stat_soft_ok) == '0)
   else $error("tro_soft_rx: result counters out of step with the event");
 
+  a_discard_with_event :
+  assert property (@(posedge clk) rst_n && (|stat_discard) |-> stat_discard == event_valid &&
+      !event_data[`TRO_SOFT_DATA])
+  else $error("tro_soft_rx: discard counted without its event, or with DATA set");
+
   a_flit_rx_data :
   assert property (@(posedge clk) rst_n && (|stat_flit_rx) |-> stat_flit_rx == event_valid &&
       event_data[`TRO_SOFT_DATA])
@@ -282,5 +332,8 @@ bind tro_soft_rx tro_soft_rx_chk #(
     .stat_crc_error  (stat_crc_error),
     .stat_flit_rx    (stat_flit_rx),
     .stat_soft_ok    (stat_soft_ok),
-    .stat_soft_fail  (stat_soft_fail)
+    .stat_soft_fail  (stat_soft_fail),
+    .stat_discard    (stat_discard),
+    .bundle_init     (bundle_init),
+    .bundle_flush    (bundle_flush)
 );

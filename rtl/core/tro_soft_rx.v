@@ -9,6 +9,8 @@ module tro_soft_rx #(
     input wire                              rst_n,
     input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input wire [               BUNDLES-1:0] bundle_running,
+    input wire [               BUNDLES-1:0] bundle_init,
+    input wire [               BUNDLES-1:0] bundle_flush,
 
     // Decoded frames from the soft decoders
     input  wire [                  DECODERS-1:0] s_out_valid,
@@ -38,7 +40,8 @@ module tro_soft_rx #(
     output wire [PATHS-1:0] stat_crc_error,
     output wire [PATHS-1:0] stat_flit_rx,
     output wire [PATHS-1:0] stat_soft_ok,
-    output wire [PATHS-1:0] stat_soft_fail
+    output wire [PATHS-1:0] stat_soft_fail,
+    output wire [PATHS-1:0] stat_discard
 );
 
   // Flit check of the soft decoders' results. A frame is taken whole from
@@ -46,7 +49,8 @@ module tro_soft_rx #(
   // payload words go to the entry's buffer. Results then leave in order: a
   // good data flit of a running bundle asks the flit store for a slot,
   // streams its six words and commits, and every result ends with one event
-  // to its path.
+  // to its path. A flit is kept only if its bundle ran, with no
+  // initialization or timeout, from its slot request to its commit.
 
   localparam RESULTS = 2;
   localparam BEAT_W = `TRO_BEAT_IDX_W;
@@ -276,7 +280,9 @@ module tro_soft_rx #(
   wire [PATH_W-1:0] head_path = head_tag[TAG_PATH_LSB+:PATH_W];
   wire [BUNDLE_W-1:0] head_bundle = cfg_path_bundle[head_path*BUNDLE_W+:BUNDLE_W];
   wire head_running = running_reg[head_bundle];
-  wire head_store = head_ok && pass_reg[out_entry_reg] && head_data && head_running;
+  wire head_steady = head_running && !bundle_init[head_bundle] && !bundle_flush[head_bundle];
+  wire head_data_good = head_ok && pass_reg[out_entry_reg] && head_data;
+  wire head_store = head_data_good && head_running;
   wire head_ready = checked_reg[out_entry_reg];
 
   // Store write and commit
@@ -349,13 +355,20 @@ module tro_soft_rx #(
     end
   end
 
-  // A bundle that stops running while the slot is requested gets the flit
-  // committed with keep low, so its slot is freed and nothing is marked
+  // Keep tracking up to the commit. The store takes keep in the cycle it
+  // accepts the commit, one cycle ahead of m_commit_done, so keep_reg follows
+  // every cycle before m_commit_done and then holds what the store took. A
+  // flit whose BSN predates an initialization or timeout of its bundle is
+  // committed with keep low, which frees its slot and marks nothing.
+  wire keep_track = (request_reg || commit_reg) && !m_commit_done;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       keep_reg <= 1'b0;
-    end else if (grant) begin
-      keep_reg <= head_running;
+    end else if (begin_store) begin
+      keep_reg <= head_steady;
+    end else if (keep_track) begin
+      keep_reg <= keep_reg && head_steady;
     end
   end
 
@@ -378,9 +391,11 @@ module tro_soft_rx #(
   reg [PATHS-1:0] flit_rx_reg;
   reg [PATHS-1:0] soft_ok_reg;
   reg [PATHS-1:0] soft_fail_reg;
+  reg [PATHS-1:0] idle_discard_reg;
 
   wire [PATHS-1:0] head_path_bit = {{(PATHS - 1) {1'b0}}, 1'b1} << head_path;
   wire store_kept = store_end && keep_reg;
+  wire idle_discard = (pass_on && head_data_good) || (store_end && !keep_reg);
   wire event_data_flag = store_kept && (outcome_reg != `TRO_OUTCOME_BEYOND);
   wire [`TRO_SOFT_EVENT_W-1:0] event_next;
 
@@ -392,17 +407,19 @@ module tro_soft_rx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_valid_reg <= {PATHS{1'b0}};
-      crc_error_reg   <= {PATHS{1'b0}};
-      flit_rx_reg     <= {PATHS{1'b0}};
-      soft_ok_reg     <= {PATHS{1'b0}};
-      soft_fail_reg   <= {PATHS{1'b0}};
+      event_valid_reg  <= {PATHS{1'b0}};
+      crc_error_reg    <= {PATHS{1'b0}};
+      flit_rx_reg      <= {PATHS{1'b0}};
+      soft_ok_reg      <= {PATHS{1'b0}};
+      soft_fail_reg    <= {PATHS{1'b0}};
+      idle_discard_reg <= {PATHS{1'b0}};
     end else begin
       event_valid_reg <= head_path_bit & {PATHS{finish}};
       crc_error_reg <= head_path_bit & {PATHS{finish && head_ok && !pass_reg[out_entry_reg]}};
       flit_rx_reg <= head_path_bit & {PATHS{store_kept && (outcome_reg == `TRO_OUTCOME_STORED)}};
       soft_ok_reg <= head_path_bit & {PATHS{finish && head_ok}};
       soft_fail_reg <= head_path_bit & {PATHS{finish && !head_ok}};
+      idle_discard_reg <= head_path_bit & {PATHS{idle_discard}};
     end
   end
 
@@ -418,7 +435,7 @@ module tro_soft_rx #(
   assign m_wr_valid     = rst_n && write_valid_reg;
   assign m_wr_data      = buffer_data[out_entry_reg];
   assign m_commit_valid = rst_n && commit_reg;
-  assign m_commit_keep  = keep_reg;
+  assign m_commit_keep  = keep_reg && head_steady;
   assign m_commit_slot  = slot_reg;
   assign m_commit_desc  = commit_desc;
   assign event_valid    = event_valid_reg & {PATHS{rst_n}};
@@ -427,5 +444,6 @@ module tro_soft_rx #(
   assign stat_flit_rx   = flit_rx_reg & {PATHS{rst_n}};
   assign stat_soft_ok   = soft_ok_reg & {PATHS{rst_n}};
   assign stat_soft_fail = soft_fail_reg & {PATHS{rst_n}};
+  assign stat_discard   = idle_discard_reg & {PATHS{rst_n}};
 
 endmodule

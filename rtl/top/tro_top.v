@@ -172,6 +172,7 @@ module tro_top #(
   wire [PATHS-1:0] soft_flit_rx;
   wire [PATHS-1:0] soft_ok;
   wire [PATHS-1:0] soft_fail;
+  wire [PATHS-1:0] soft_idle_discard;
 
   // The queue's refusals are counted per path through the drop pulses,
   // and the soft decoders have no clock gate yet
@@ -569,6 +570,8 @@ module tro_top #(
       .rst_n           (rst_n),
       .cfg_path_bundle (cfg_path_bundle),
       .bundle_running  (bundle_running),
+      .bundle_init     (bundle_init),
+      .bundle_flush    (bundle_flush),
       .s_out_valid     (out_valid),
       .s_out_ready     (out_ready),
       .s_out_beat      (out_beat),
@@ -591,7 +594,8 @@ module tro_top #(
       .stat_crc_error  (soft_crc_error),
       .stat_flit_rx    (soft_flit_rx),
       .stat_soft_ok    (soft_ok),
-      .stat_soft_fail  (soft_fail)
+      .stat_soft_fail  (soft_fail),
+      .stat_discard    (soft_idle_discard)
   );
 
   tro_flit_store #(
@@ -798,7 +802,8 @@ module tro_top #(
   // Discards at initialization and timeout
   // The store counts the flits it holds, each replay buffer the data entries
   // a flush frees and link receive the data flits it drops while the bundle
-  // is not running. At a timeout bundle_flush comes one cycle ahead of
+  // is not running, and the soft flit check those it drops for the same
+  // reason. At a timeout bundle_flush comes one cycle ahead of
   // bundle_init and the replay buffers free their entries on the first, so
   // a registered copy of bundle_flush tells which count a freed amount joins.
   localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
@@ -824,7 +829,8 @@ module tro_top #(
                 {{(AMOUNT_W - FREED_W) {1'b0}}, stat_flush_freed[discard_path*FREED_W+:FREED_W]};
           idle_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] =
                 idle_amount[discard_bundle*AMOUNT_W+:AMOUNT_W] +
-                {{(AMOUNT_W - 1) {1'b0}}, stat_idle_discard[discard_path]};
+                {{(AMOUNT_W - 1) {1'b0}}, stat_idle_discard[discard_path]} +
+                {{(AMOUNT_W - 1) {1'b0}}, soft_idle_discard[discard_path]};
         end
       end
     end
