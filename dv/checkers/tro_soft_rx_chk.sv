@@ -185,6 +185,9 @@ module tro_soft_rx_chk #(
         else $error("tro_soft_rx: commit without its grant or slot");
       end
       if (m_commit_valid && m_commit_done) begin
+        a_commit_keep_taken :
+        assert (m_commit_keep == expect_keep)
+        else $error("tro_soft_rx: keep %0d shown with done, %0d taken", m_commit_keep, expect_keep);
         outcome_seen = 1;
         outcome = m_commit_outcome;
       end

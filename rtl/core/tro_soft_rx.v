@@ -357,9 +357,11 @@ module tro_soft_rx #(
 
   // Keep tracking up to the commit. The store takes keep in the cycle it
   // accepts the commit, one cycle ahead of m_commit_done, so keep_reg follows
-  // every cycle before m_commit_done and then holds what the store took. A
-  // flit whose BSN predates an initialization or timeout of its bundle is
-  // committed with keep low, which frees its slot and marks nothing.
+  // every cycle before m_commit_done and then holds what the store took,
+  // which m_commit_keep shows in the m_commit_done cycle. A flit whose BSN
+  // predates an initialization or timeout of its bundle is committed with
+  // keep low, which frees its slot and marks nothing. Keep can therefore
+  // fall while the commit waits.
   wire keep_track = (request_reg || commit_reg) && !m_commit_done;
 
   always @(posedge clk) begin
@@ -435,7 +437,7 @@ module tro_soft_rx #(
   assign m_wr_valid     = rst_n && write_valid_reg;
   assign m_wr_data      = buffer_data[out_entry_reg];
   assign m_commit_valid = rst_n && commit_reg;
-  assign m_commit_keep  = keep_reg && head_steady;
+  assign m_commit_keep  = keep_reg && (head_steady || m_commit_done);
   assign m_commit_slot  = slot_reg;
   assign m_commit_desc  = commit_desc;
   assign event_valid    = event_valid_reg & {PATHS{rst_n}};
