@@ -4,9 +4,8 @@
 // power handshake, then lane lock and the restart exchange on control flits
 // take it from WAKING to ACTIVE or DEGRADED. A usable path drains when its
 // bundle consolidates, and parks in STANDBY once both ends show it drained.
-// Each bundle runs its initialization exchange and its timeout here. The
-// link-state words live in tro_pm_link_state, the health figures in
-// tro_pm_health and the load and park choices in tro_pm_park.
+// The path state machines live here, and tro_pm_restart, tro_pm_bundle,
+// tro_pm_link_state, tro_pm_health and tro_pm_park hold the rest.
 module tro_path_manager #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -127,15 +126,11 @@ module tro_path_manager #(
 );
 
   localparam TIMER_W = 20;
-  localparam BUNDLE_TIMER_W = 24;
-  localparam GUARD_W = 11;
-  localparam GUARD_CYCLES = 1024;
   localparam INFO_W = `TRO_CTL_EPOCH + 1;
   localparam COUNT_W = `TRO_LS_COUNTER_W;
   localparam H_W = `TRO_HEALTH_W;
   localparam PSN_W = `TRO_PSN_W;
   localparam REC_W = `TRO_REC_W;
-  localparam SILENCE_W = 10;
 
   // A drain is judged only after the last offer to the path has settled
   localparam [TIMER_W-1:0] DRAIN_SETTLE = 20'd8;
@@ -156,7 +151,6 @@ module tro_path_manager #(
   localparam [`TRO_LINK_STATE_W-1:0] RESET_WORD = 1 << `TRO_LS_INIT;
 
   genvar gp;
-  genvar gb;
 
   // Bundle-wide inputs to the path state machines
   wire [BUNDLES-1:0] wake_all;
@@ -183,6 +177,7 @@ module tro_path_manager #(
 
   // Health, park and wake choices
   wire [PATHS-1:0] own_flag;
+  wire [PATHS-1:0] partner_flags;
   wire [PATHS-1:0] over_down;
   wire [PATHS-1:0] timeouts_down;
   wire [PATHS-1:0] ack_event;
@@ -196,10 +191,14 @@ module tro_path_manager #(
   wire [PATHS-1:0] park_flag;
 
   tro_pm_health #(
-      .PATHS(PATHS)
+      .PATHS  (PATHS),
+      .BUNDLES(BUNDLES)
   ) path_health (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg_path_enable      (cfg_path_enable),
+      .cfg_path_bundle      (cfg_path_bundle),
+      .cfg_path_position    (cfg_path_position),
       .cfg_health_shift     (cfg_health_shift),
       .cfg_escalate_weight  (cfg_escalate_weight),
       .cfg_nak_weight       (cfg_nak_weight),
@@ -214,10 +213,14 @@ module tro_path_manager #(
       .verdict_escalate     (verdict_escalate),
       .nak_event            (nak_event),
       .timeout_event        (timeout_event),
+      .rx_health_valid      (rx_health_valid),
+      .rx_health_in         (rx_health_in),
       .ack_event            (ack_event),
       .in_down              (in_down),
       .health               (health_value),
       .degraded             (own_flag),
+      .partner_degraded     (partner_flags),
+      .rx_health_out        (rx_health_out),
       .over_down            (over_down),
       .timeouts_down        (timeouts_down)
   );
@@ -250,36 +253,6 @@ module tro_path_manager #(
       .wake_demand      (wake_demand),
       .load             (bundle_load)
   );
-
-  // Newest receive-health report of each bundle
-  reg [BUNDLES*`TRO_POSITIONS-1:0] report_reg;
-  reg [BUNDLES*`TRO_POSITIONS-1:0] report_next;
-  reg [BUNDLES*`TRO_POSITIONS-1:0] own_by_position;
-  integer r;
-  always @* begin
-    report_next = report_reg;
-    own_by_position = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    for (r = 0; r < PATHS; r = r + 1) begin
-      if (rx_health_valid[r]) begin
-        report_next[cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS] =
-                    rx_health_in[r*`TRO_POSITIONS+:`TRO_POSITIONS];
-      end
-      if (cfg_path_enable[r]) begin
-        own_by_position[{
-          cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
-          cfg_path_position[r*`TRO_POSITION_W+:`TRO_POSITION_W]
-        }] = own_flag[r];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      report_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    end else begin
-      report_reg <= report_next;
-    end
-  end
 
   tro_pm_link_state #(
       .PATHS  (PATHS),
@@ -318,20 +291,13 @@ module tro_path_manager #(
       wire [`TRO_TX_STATE_W-1:0] view_index_tx_state =
                 view_tx_state[{bundle, position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
       wire [COUNT_W-1:0] bundle_newest = newest[bundle*COUNT_W+:COUNT_W];
-      wire partner_flag = report_reg[{bundle, position}];
+      wire partner_flag = partner_flags[gp];
       wire flagged = own_flag[gp] || partner_flag;
 
       reg [`TRO_PSTATE_W-1:0] state_reg;
       reg [`TRO_PSTATE_W-1:0] state_next;
-      reg pwr_req_reg;
       reg [TIMER_W-1:0] phase_timer_reg;
-      reg [TIMER_W-1:0] power_timer_reg;
-      reg fall_reported_reg;
-      reg accepted_reg;
-      reg acked_reg;
       reg wake_pending_reg;
-      reg tx_epoch_reg;
-      reg rx_epoch_reg;
       reg park_reg;
       reg drained_reg;
       reg [COUNT_W-1:0] drained_newest_reg;
@@ -349,25 +315,52 @@ module tro_path_manager #(
       // Timers
       wire holdoff_done = phase_timer_reg >= cfg_holdoff;
       wire wake_expired = waking && phase_timer_reg >= cfg_wake_timeout;
-      wire power_expired = power_timer_reg >= cfg_power_timeout;
-      wire rise_expired = pwr_req_reg && !phy_pwr_ack[gp] && power_expired;
-      wire fall_expired = !pwr_req_reg && phy_pwr_ack[gp] && power_expired && !fall_reported_reg;
 
-      // Receive silence. The timer counts locked cycles since lock or
-      // since the last block that passed the hard flit check.
-      reg [SILENCE_W-1:0] silence_reg;
-      wire silence_expired = lock[gp] && silence_reg >= cfg_silence_limit;
+      // Power handshake, restart exchange and receive silence
+      wire rise_expired;
+      wire silence_expired;
+      wire word_restart;
+      wire mismatch;
+      wire finish;
+      wire next_powered;
+      wire next_waking;
+      wire tx_epoch_now;
+      wire restart_req_now;
+      wire restart_ack_now;
 
-      // Restart exchange
-      wire ctl_restart_req = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_REQ];
-      wire ctl_restart_ack = ctl_valid[gp] && ctl[`TRO_CTL_RESTART_ACK];
-      wire ctl_match = ctl[`TRO_CTL_BUNDLE] == bundle && ctl[`TRO_CTL_POSITION] == position;
-      wire word_restart = ls_valid[gp] && word[position*`TRO_LS_PATH_W+`TRO_LS_RESTART];
-      wire accept = waking && ctl_restart_req && ctl_match;
-      wire mismatch = waking && ctl_restart_req && !ctl_match;
-      wire seen_ack = waking && ctl_restart_ack;
-      wire finish = waking && (accepted_reg || accept) && (acked_reg || seen_ack)
-                && ls_valid[gp] && !word_restart && !mismatch;
+      tro_pm_restart restart (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .cfg_power_timeout(cfg_power_timeout),
+          .cfg_silence_limit(cfg_silence_limit),
+          .bundle           (bundle),
+          .position         (position),
+          .down             (down),
+          .waking           (waking),
+          .next_powered     (next_powered),
+          .next_waking      (next_waking),
+          .phy_pwr_req      (phy_pwr_req[gp]),
+          .phy_pwr_ack      (phy_pwr_ack[gp]),
+          .lock             (lock[gp]),
+          .ls_valid         (ls_valid[gp]),
+          .ls_word          (word),
+          .ctl_valid        (ctl_valid[gp]),
+          .ctl_info         (ctl),
+          .view_restart     (view_index_restart),
+          .rise_expired     (rise_expired),
+          .silence_expired  (silence_expired),
+          .word_restart     (word_restart),
+          .mismatch         (mismatch),
+          .finish           (finish),
+          .tx_enable        (tx_enable[gp]),
+          .tx_epoch         (tx_epoch_now),
+          .rx_enable        (rx_enable[gp]),
+          .rx_epoch         (rx_epoch[gp]),
+          .restart_req      (restart_req_now),
+          .restart_ack      (restart_ack_now),
+          .ev_mismatch      (ev_mismatch[gp]),
+          .ev_power_timeout (ev_power_timeout[gp])
+      );
 
       // Causes of DOWN from a powered state. The figure counts only
       // once the path is up, so a restarted path can recover its figure
@@ -429,7 +422,7 @@ module tro_path_manager #(
           record_distance = record[`TRO_REC_BASE] - acked_base_reg;
           if (record_valid
                         && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
-                        && record[`TRO_REC_EPOCH] == tx_epoch_reg
+                        && record[`TRO_REC_EPOCH] == tx_epoch_now
                         && record_distance != {PSN_W{1'b0}}) begin
             record_moved = 1'b1;
             moved_base   = record[`TRO_REC_BASE];
@@ -487,15 +480,13 @@ module tro_path_manager #(
       end
 
       wire next_down = state_next == `TRO_PSTATE_DOWN;
-      wire next_waking = state_next == `TRO_PSTATE_WAKING;
+      assign next_waking = state_next == `TRO_PSTATE_WAKING;
       wire next_standby = state_next == `TRO_PSTATE_STANDBY;
       wire next_active = state_next == `TRO_PSTATE_ACTIVE;
       wire next_degraded = state_next == `TRO_PSTATE_DEGRADED;
       wire next_draining = state_next == `TRO_PSTATE_DRAINING;
       wire next_drained = next_draining && (drained_reg || empty_now);
-      wire next_powered = !next_down && !next_standby;
-      wire next_accepted = next_powered && (accepted_reg || accept);
-      wire next_acked = next_powered && (acked_reg || seen_ack);
+      assign next_powered = !next_down && !next_standby;
 
       reg [`TRO_TX_STATE_W-1:0] tx_state_next;
       always @* begin
@@ -512,8 +503,6 @@ module tro_path_manager #(
       reg standby_reg;
       reg restart_reg;
       reg down_reg;
-      reg tx_enable_reg;
-      reg restart_req_reg;
       reg credit_load_reg;
       reg clock_enable_reg;
       reg [`TRO_WEIGHT_W-1:0] weight_reg;
@@ -521,24 +510,17 @@ module tro_path_manager #(
       reg [`TRO_TX_STATE_W-1:0] partner_tx_state_reg;
       reg partner_park_reg;
       reg [`TRO_LINK_STATE_W-1:0] word_out_reg;
-      reg [INFO_W-1:0] info_reg;
+      reg [`TRO_BUNDLE_ID_W-1:0] info_bundle_reg;
+      reg [`TRO_POSITION_W-1:0] info_position_reg;
+      reg init_req_reg;
+      reg init_ack_reg;
       reg ev_down_reg;
-      reg ev_mismatch_reg;
-      reg ev_power_timeout_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           state_reg <= `TRO_PSTATE_DOWN;
-          pwr_req_reg <= 1'b0;
           phase_timer_reg <= {TIMER_W{1'b0}};
-          power_timer_reg <= {TIMER_W{1'b0}};
-          fall_reported_reg <= 1'b0;
-          silence_reg <= {SILENCE_W{1'b0}};
-          accepted_reg <= 1'b0;
-          acked_reg <= 1'b0;
           wake_pending_reg <= 1'b0;
-          tx_epoch_reg <= 1'b0;
-          rx_epoch_reg <= 1'b0;
           park_reg <= 1'b0;
           drained_reg <= 1'b0;
           drained_newest_reg <= {COUNT_W{1'b0}};
@@ -549,8 +531,6 @@ module tro_path_manager #(
           restart_reg <= 1'b1;
           acked_base_reg <= {PSN_W{1'b0}};
           down_reg <= 1'b1;
-          tx_enable_reg <= 1'b0;
-          restart_req_reg <= 1'b0;
           credit_load_reg <= 1'b0;
           clock_enable_reg <= 1'b1;
           weight_reg <= {`TRO_WEIGHT_W{1'b0}};
@@ -558,13 +538,13 @@ module tro_path_manager #(
           partner_tx_state_reg <= `TRO_TX_DOWN;
           partner_park_reg <= 1'b0;
           word_out_reg <= RESET_WORD;
-          info_reg <= {INFO_W{1'b0}};
+          info_bundle_reg <= {`TRO_BUNDLE_ID_W{1'b0}};
+          info_position_reg <= {`TRO_POSITION_W{1'b0}};
+          init_req_reg <= 1'b0;
+          init_ack_reg <= 1'b0;
           ev_down_reg <= 1'b0;
-          ev_mismatch_reg <= 1'b0;
-          ev_power_timeout_reg <= 1'b0;
         end else begin
-          state_reg   <= state_next;
-          pwr_req_reg <= next_powered;
+          state_reg <= state_next;
 
           // Time in the current state, saturating
           if (state_next != state_reg) begin
@@ -573,27 +553,6 @@ module tro_path_manager #(
             phase_timer_reg <= phase_timer_reg + 1'b1;
           end
 
-          // Time the acknowledgment has disagreed with the request
-          if (pwr_req_reg == phy_pwr_ack[gp]) begin
-            power_timer_reg   <= {TIMER_W{1'b0}};
-            fall_reported_reg <= 1'b0;
-          end else begin
-            if (~&power_timer_reg) begin
-              power_timer_reg <= power_timer_reg + 1'b1;
-            end
-            if (fall_expired) begin
-              fall_reported_reg <= 1'b1;
-            end
-          end
-
-          if (!lock[gp] || ls_valid[gp]) begin
-            silence_reg <= {SILENCE_W{1'b0}};
-          end else if (!silence_expired) begin
-            silence_reg <= silence_reg + 1'b1;
-          end
-
-          accepted_reg <= next_accepted;
-          acked_reg <= next_acked;
           wake_pending_reg <= next_standby && standby && (wake_pending_reg || wake_call);
 
           // Park intent from the start of a drain until the path
@@ -610,14 +569,7 @@ module tro_path_manager #(
           end
           partner_parked_reg <= next_draining && (partner_parked_reg || view_index_park);
 
-          if (next_waking && !waking) begin
-            tx_epoch_reg <= !tx_epoch_reg;
-          end
-          if (accept) begin
-            rx_epoch_reg <= ctl[`TRO_CTL_EPOCH];
-          end
-
-          usable_reg  <= next_active || next_degraded;
+          usable_reg <= next_active || next_degraded;
           standby_reg <= next_standby;
           restart_reg <= !next_powered;
 
@@ -631,8 +583,6 @@ module tro_path_manager #(
           end
 
           down_reg <= next_down;
-          tx_enable_reg <= next_powered && phy_pwr_ack[gp];
-          restart_req_reg <= next_waking && !next_acked;
           credit_load_reg <= ctl_valid[gp] && ctl[`TRO_CTL_INIT_ACK] && requesting[bundle];
           clock_enable_reg <= !(next_standby && standby && phase_timer_reg >= GATE_DELAY
                         && !pending[gp]);
@@ -647,25 +597,32 @@ module tro_path_manager #(
           partner_tx_state_reg <= view_tx_state[{bundle, position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
           partner_park_reg <= view_park[{bundle, position}];
           word_out_reg <= bundle_word[bundle*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
-          info_reg <= {INFO_W{1'b0}};
-          info_reg[`TRO_CTL_BUNDLE] <= bundle;
-          info_reg[`TRO_CTL_POSITION] <= position;
-          info_reg[`TRO_CTL_RESTART_REQ] <= next_waking && !next_acked;
-          info_reg[`TRO_CTL_RESTART_ACK] <= next_accepted && (next_waking || view_index_restart);
-          info_reg[`TRO_CTL_INIT_REQ] <= requesting[bundle];
-          info_reg[`TRO_CTL_INIT_ACK] <= answering[bundle];
-          info_reg[`TRO_CTL_EPOCH] <= (next_waking && !waking) ? !tx_epoch_reg : tx_epoch_reg;
+          info_bundle_reg <= bundle;
+          info_position_reg <= position;
+          init_req_reg <= requesting[bundle];
+          init_ack_reg <= answering[bundle];
           ev_down_reg <= next_down && !down;
-          ev_mismatch_reg <= mismatch;
-          ev_power_timeout_reg <= (rise_expired && !down) || fall_expired;
         end
+      end
+
+      // Control info sent on the path
+      reg [INFO_W-1:0] info;
+      always @* begin
+        info = {INFO_W{1'b0}};
+        info[`TRO_CTL_BUNDLE] = info_bundle_reg;
+        info[`TRO_CTL_POSITION] = info_position_reg;
+        info[`TRO_CTL_RESTART_REQ] = restart_req_now;
+        info[`TRO_CTL_RESTART_ACK] = restart_ack_now;
+        info[`TRO_CTL_INIT_REQ] = init_req_reg;
+        info[`TRO_CTL_INIT_ACK] = init_ack_reg;
+        info[`TRO_CTL_EPOCH] = tx_epoch_now;
       end
 
       assign in_down[gp] = down;
       assign ack_event[gp] = record_newer && !restart_reg && !window_empty[gp];
       assign in_waking[gp] = waking;
       assign usable[gp] = usable_reg;
-      assign restart_flag[gp] = restart_req_reg;
+      assign restart_flag[gp] = restart_req_now;
       assign pending[gp] = pending_count[gp*3+:3] != 3'd0;
       assign word_init[gp] = word[`TRO_LS_INIT];
       assign ctl_init_ack[gp] = ctl[`TRO_CTL_INIT_ACK];
@@ -676,25 +633,18 @@ module tro_path_manager #(
       assign park_flag[gp] = park_reg;
 
       // Outputs
-      // The request is a block output, low from the moment rst_n falls
-      assign phy_pwr_req[gp] = rst_n && pwr_req_reg;
       assign path_state[gp*`TRO_PSTATE_W+:`TRO_PSTATE_W] = state_reg;
       assign path_weight[gp*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] = weight_reg;
       assign path_usable[gp] = usable_reg;
       assign path_standby[gp] = standby_reg;
       assign path_restart[gp] = restart_reg;
       assign path_down[gp] = down_reg;
-      assign tx_enable[gp] = tx_enable_reg;
-      assign tx_epoch[gp] = tx_epoch_reg;
-      assign rx_enable[gp] = accepted_reg;
-      assign rx_epoch[gp] = rx_epoch_reg;
+      assign tx_epoch[gp] = tx_epoch_now;
       assign credit_load[gp] = credit_load_reg;
       // The slice clock runs through every reset
       assign slice_clock_enable[gp] = clock_enable_reg || !rst_n;
       assign ls_word_out[gp*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W] = word_out_reg;
-      assign ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W] = {
-        {(`TRO_SLOT_W - INFO_W) {1'b0}}, info_reg
-      };
+      assign ctl_info_out[gp*`TRO_SLOT_W+:`TRO_SLOT_W] = {{(`TRO_SLOT_W - INFO_W) {1'b0}}, info};
       assign tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = tx_state_reg;
       assign partner_tx_state[gp*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] = partner_tx_state_reg;
       assign partner_park[gp] = partner_park_reg;
@@ -703,168 +653,41 @@ module tro_path_manager #(
       assign own_degraded[gp] = own_flag[gp];
       assign partner_degraded[gp] = partner_flag;
       assign health[gp*H_W+:H_W] = health_value[gp*H_W+:H_W];
-      assign ev_mismatch[gp] = ev_mismatch_reg;
-      assign ev_power_timeout[gp] = ev_power_timeout_reg;
     end
   endgenerate
 
-  // Bundle initialization, timeout and wake
-  generate
-    for (gb = 0; gb < BUNDLES; gb = gb + 1) begin : bundle_control
-      reg [PATHS-1:0] member;
-      integer i;
-      always @* begin
-        for (i = 0; i < PATHS; i = i + 1) begin
-          member[i] = cfg_path_bundle[i*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == gb;
-        end
-      end
+  tro_pm_bundle #(
+      .PATHS  (PATHS),
+      .BUNDLES(BUNDLES)
+  ) bundle_control (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_path_enable        (cfg_path_enable),
+      .cfg_path_bundle        (cfg_path_bundle),
+      .cfg_path_position      (cfg_path_position),
+      .cfg_bundle_timeout     (cfg_bundle_timeout),
+      .usable                 (usable),
+      .waking                 (in_waking),
+      .down                   (in_down),
+      .standby                (path_standby),
+      .pending                (pending),
+      .ls_valid               (ls_valid),
+      .word_init              (word_init),
+      .ctl_valid              (ctl_valid),
+      .ctl_init_ack           (ctl_init_ack),
+      .wake_all               (wake_all),
+      .bundle_waking          (bundle_waking),
+      .requesting             (requesting),
+      .answering              (answering),
+      .bundle_running         (bundle_running),
+      .bundle_usable          (bundle_usable),
+      .bundle_init            (bundle_init),
+      .bundle_flush           (bundle_flush),
+      .bundle_usable_positions(bundle_usable_positions),
+      .bundle_parked          (bundle_parked)
+  );
 
-      wire any_enabled = |(member & cfg_path_enable);
-      wire any_usable = |(member & usable);
-      wire any_waking = |(member & in_waking);
-      wire all_down = &(~member | in_down);
-      wire any_pending = |(member & pending);
-      wire init_seen = |(member & ls_valid & word_init);
-      wire clear_seen = |(member & ls_valid & ~word_init);
-      wire init_ack_seen = |(member & ctl_valid & ctl_init_ack);
-
-      reg requesting_reg;
-      reg answering_reg;
-      reg [GUARD_W-1:0] guard_reg;
-      reg [BUNDLE_TIMER_W-1:0] timer_reg;
-      reg timed_out_reg;
-      reg usable_before_reg;
-      reg init_reg;
-      reg flush_reg;
-      reg enabled_reg;
-
-      wire guarded = guard_reg != {GUARD_W{1'b0}};
-      wire initialize = init_seen && !answering_reg && !guarded && !any_pending;
-      wire answer_end = answering_reg && !initialize && (clear_seen || all_down);
-      wire timeout = !any_usable && !any_waking && !timed_out_reg
-                && timer_reg >= cfg_bundle_timeout;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          requesting_reg <= 1'b1;
-          answering_reg <= 1'b0;
-          guard_reg <= {GUARD_W{1'b0}};
-          timer_reg <= {BUNDLE_TIMER_W{1'b0}};
-          timed_out_reg <= 1'b0;
-          usable_before_reg <= 1'b0;
-          init_reg <= 1'b0;
-          flush_reg <= 1'b0;
-          enabled_reg <= 1'b0;
-        end else begin
-          if (timeout) begin
-            requesting_reg <= 1'b1;
-          end else if (init_ack_seen) begin
-            requesting_reg <= 1'b0;
-          end
-
-          if (initialize) begin
-            answering_reg <= 1'b1;
-          end else if (answer_end) begin
-            answering_reg <= 1'b0;
-          end
-
-          // The guard runs only after answering ends on a flit
-          if (answer_end && clear_seen) begin
-            guard_reg <= GUARD_CYCLES[GUARD_W-1:0];
-          end else if (guarded) begin
-            guard_reg <= guard_reg - 1'b1;
-          end
-
-          // Bundle timer pauses while a path is waking
-          if (any_usable) begin
-            timer_reg <= {BUNDLE_TIMER_W{1'b0}};
-            timed_out_reg <= 1'b0;
-          end else if (!any_waking) begin
-            if (timeout) begin
-              timed_out_reg <= 1'b1;
-            end
-            if (~&timer_reg) begin
-              timer_reg <= timer_reg + 1'b1;
-            end
-          end
-
-          usable_before_reg <= any_usable;
-          // A timeout initializes the bundle locally one cycle after
-          // its flush, so the flush counts the output queues first
-          init_reg <= initialize || flush_reg;
-          flush_reg <= timeout;
-          enabled_reg <= any_enabled;
-        end
-      end
-
-      // A bundle that loses its last usable path wakes every parked one
-      assign wake_all[gb] = usable_before_reg && !any_usable;
-      assign bundle_waking[gb] = any_waking;
-
-      assign requesting[gb] = requesting_reg;
-      assign answering[gb] = answering_reg;
-
-      // The flit that ends answering is kept as data, so running shows
-      // in the cycle link receive offers it, ahead of the registers
-      assign bundle_running[gb] = !requesting_reg && (!answering_reg || answer_end);
-
-      assign bundle_usable[gb] = enabled_reg;
-      assign bundle_requesting[gb] = requesting_reg;
-      assign bundle_answering[gb] = answering_reg;
-      assign bundle_init[gb] = init_reg;
-      assign bundle_flush[gb] = flush_reg;
-    end
-  endgenerate
-
-  // Usable and parked positions per bundle
-  reg [BUNDLES*`TRO_POSITIONS-1:0] usable_positions_reg;
-  reg [BUNDLES*`TRO_POSITIONS-1:0] parked_positions_reg;
-  reg [BUNDLES*`TRO_POSITIONS-1:0] usable_positions_next;
-  reg [BUNDLES*`TRO_POSITIONS-1:0] parked_positions_next;
-  integer p;
-  always @* begin
-    usable_positions_next = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    parked_positions_next = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    for (p = 0; p < PATHS; p = p + 1) begin
-      if (cfg_path_enable[p]) begin
-        usable_positions_next[{
-          cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
-          cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W]
-        }] = usable[p];
-        parked_positions_next[{
-          cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
-          cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W]
-        }] = path_standby[p];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      usable_positions_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-      parked_positions_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
-    end else begin
-      usable_positions_reg <= usable_positions_next;
-      parked_positions_reg <= parked_positions_next;
-    end
-  end
-
-  assign bundle_usable_positions = usable_positions_reg;
-  assign bundle_parked = parked_positions_reg;
-
-  // Receive-health report sent on every path of a bundle
-  reg [PATHS*`TRO_POSITIONS-1:0] rx_health_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rx_health_reg <= {(PATHS * `TRO_POSITIONS) {1'b0}};
-    end else begin
-      for (r = 0; r < PATHS; r = r + 1) begin
-        rx_health_reg[r*`TRO_POSITIONS+:`TRO_POSITIONS] <= own_by_position[
-                    cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS];
-      end
-    end
-  end
-
-  assign rx_health_out = rx_health_reg;
+  assign bundle_requesting = requesting;
+  assign bundle_answering  = answering;
 
 endmodule

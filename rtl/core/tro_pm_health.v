@@ -5,22 +5,28 @@
 // the pending sum and its own corrections into the EWMA one cycle later. The
 // own-degraded flag follows the figure with a hold time in both directions,
 // and a run of replay timer expiries with no ACK in between is counted here.
+// The own flags go to the partner by bundle position, and the partner's
+// newest report gives each path its partner-degraded flag.
 module tro_pm_health #(
-    parameter PATHS = `TRO_PATHS
+    parameter PATHS   = `TRO_PATHS,
+    parameter BUNDLES = `TRO_BUNDLES
 ) (
     input wire clk,
     input wire rst_n,
 
     // Configuration
-    input wire [ 3:0] cfg_health_shift,
-    input wire [ 7:0] cfg_escalate_weight,
-    input wire [ 7:0] cfg_nak_weight,
-    input wire [ 7:0] cfg_timeout_weight,
-    input wire [15:0] cfg_degrade_threshold,
-    input wire [15:0] cfg_recover_threshold,
-    input wire [15:0] cfg_down_threshold,
-    input wire [ 3:0] cfg_down_timeouts,
-    input wire [19:0] cfg_health_hold,
+    input wire [                 PATHS-1:0] cfg_path_enable,
+    input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input wire [ PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
+    input wire [                       3:0] cfg_health_shift,
+    input wire [                       7:0] cfg_escalate_weight,
+    input wire [                       7:0] cfg_nak_weight,
+    input wire [                       7:0] cfg_timeout_weight,
+    input wire [                      15:0] cfg_degrade_threshold,
+    input wire [                      15:0] cfg_recover_threshold,
+    input wire [                      15:0] cfg_down_threshold,
+    input wire [                       3:0] cfg_down_timeouts,
+    input wire [                      19:0] cfg_health_hold,
 
     // Events per path
     input wire [                 PATHS-1:0] verdict_valid,
@@ -28,14 +34,18 @@ module tro_pm_health #(
     input wire [                 PATHS-1:0] verdict_escalate,
     input wire [                 PATHS-1:0] nak_event,
     input wire [                 PATHS-1:0] timeout_event,
+    input wire [                 PATHS-1:0] rx_health_valid,
+    input wire [  PATHS*`TRO_POSITIONS-1:0] rx_health_in,
     input wire [                 PATHS-1:0] ack_event,
     input wire [                 PATHS-1:0] in_down,
 
     // Results
-    output wire [PATHS*`TRO_HEALTH_W-1:0] health,
-    output wire [              PATHS-1:0] degraded,
-    output wire [              PATHS-1:0] over_down,
-    output wire [              PATHS-1:0] timeouts_down
+    output wire [ PATHS*`TRO_HEALTH_W-1:0] health,
+    output wire [               PATHS-1:0] degraded,
+    output wire [               PATHS-1:0] partner_degraded,
+    output wire [PATHS*`TRO_POSITIONS-1:0] rx_health_out,
+    output wire [               PATHS-1:0] over_down,
+    output wire [               PATHS-1:0] timeouts_down
 );
 
   localparam H_W = `TRO_HEALTH_W;
@@ -150,6 +160,61 @@ module tro_pm_health #(
       assign degraded[gp] = degraded_reg;
       assign over_down[gp] = health_reg > cfg_down_threshold;
       assign timeouts_down[gp] = cfg_down_timeouts != 4'd0 && timeouts_reg >= cfg_down_timeouts;
+    end
+  endgenerate
+
+  // Newest receive-health report of each bundle
+  reg [BUNDLES*`TRO_POSITIONS-1:0] report_reg;
+  reg [BUNDLES*`TRO_POSITIONS-1:0] report_next;
+  reg [BUNDLES*`TRO_POSITIONS-1:0] own_by_position;
+  integer r;
+  always @* begin
+    report_next = report_reg;
+    own_by_position = {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+    for (r = 0; r < PATHS; r = r + 1) begin
+      if (rx_health_valid[r]) begin
+        report_next[cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS] =
+                    rx_health_in[r*`TRO_POSITIONS+:`TRO_POSITIONS];
+      end
+      if (cfg_path_enable[r]) begin
+        own_by_position[{
+          cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
+          cfg_path_position[r*`TRO_POSITION_W+:`TRO_POSITION_W]
+        }] = degraded[r];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_reg <= {(BUNDLES * `TRO_POSITIONS) {1'b0}};
+    end else begin
+      report_reg <= report_next;
+    end
+  end
+
+  // Receive-health report sent on every path of a bundle
+  reg [PATHS*`TRO_POSITIONS-1:0] rx_health_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_health_reg <= {(PATHS * `TRO_POSITIONS) {1'b0}};
+    end else begin
+      for (r = 0; r < PATHS; r = r + 1) begin
+        rx_health_reg[r*`TRO_POSITIONS+:`TRO_POSITIONS] <= own_by_position[
+                    cfg_path_bundle[r*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*`TRO_POSITIONS+:`TRO_POSITIONS];
+      end
+    end
+  end
+
+  assign rx_health_out = rx_health_reg;
+
+  // Partner-degraded flag of each path
+  generate
+    for (gp = 0; gp < PATHS; gp = gp + 1) begin : partner_flag
+      assign partner_degraded[gp] = report_reg[{
+        cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W],
+        cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W]
+      }];
     end
   endgenerate
 
