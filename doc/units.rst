@@ -119,6 +119,32 @@ The path manager folds each path's verdicts (``verdict_*``), ``stat_nak_sent`` o
 
 The replay timer expiries of a path are counted in a run. The run ends, and its count returns to zero, when the path goes DOWN or when the path sees an ACK. An ACK for path p is a record for p's bundle position from any link receive of the bundle, with p's transmit epoch and a base newer than the base of the last such record (zero after a restart of p), in a cycle in which p's ``window_empty`` is low. A record that repeats the base acknowledges nothing new, so the records of a partner whose window is stuck do not end the run. An older base is remembered without ending the run, because a timeout or a flush can move the partner's base by 64 or more at once, and it must not hide the ACKs that follow. Once the count reaches ``DOWN_TIMEOUTS`` the path goes DOWN. For example, with the default of 4, a path that still gets new flits but delivers none of them goes DOWN at its fourth expiry, about 4,800 cycles after its last ACK.
 
+Receive silence
+~~~~~~~~~~~~~~~
+
+The path manager times receive silence on every path. The timer is held at zero while the path's ``lock`` is low, and it restarts at every ``m_ls_valid`` of the path's link receive, which pulses for each hard-decoded flit that passes the CRC and kind checks, data or control, whatever its epoch. Each other locked cycle adds one. When the timer has reached ``cfg_silence_limit`` in a cycle in which the path is WAKING, usable or DRAINING and still locked, the path enters DOWN in the next cycle, with ``ev_down``, just as after ``lock_lost``. A soft event never restarts the timer. With the limit at 512, for example, a partner that keeps its markers going but sends no good block takes the path DOWN about 512 cycles after the last good one.
+
+Path manager modules
+~~~~~~~~~~~~~~~~~~~~
+
+``tro_path_manager`` keeps the per-path state machines and the ACK tracking of the replay timeout run, and instantiates the modules below. They are joined by name and have no timing of their own at the manager's ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tro_pm_restart``
+     - One per path. The PHY power handshake with its rise and fall timeouts, the restart exchange while WAKING (accept, mismatch, RESTART_ACK seen, finish), the transmit and receive epochs, ``tx_enable``, ``rx_enable`` and the receive silence timer. It takes the path's next state back from the state machine.
+   * - ``tro_pm_bundle``
+     - The bundle initialization exchange (requesting, answering and the 1,024-cycle guard), the bundle timeout with its ``bundle_flush`` and ``bundle_init`` pulses, ``bundle_running``, the wake of every parked path when a bundle loses its last usable path, and the usable and parked positions per bundle.
+   * - ``tro_pm_link_state``
+     - The own link-state word per bundle with its 8-bit change counter and 16-cycle hold, and the partner view from received words, with credit qualification.
+   * - ``tro_pm_health``
+     - The health figures, the own-degraded flags with their hold, the run of replay timeouts, and the receive-health reports sent to and received from the partner.
+   * - ``tro_pm_park``
+     - The bundle load, the choice of the path to drain and the wake of parked paths on demand.
+
 Clock gates
 ~~~~~~~~~~~
 
@@ -180,7 +206,7 @@ Soft decoding
 
 The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC, was kept and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
 
-The soft flit check keeps a data flit only while the bundle of its path is running. It registers ``bundle_running``, so it sees the bundle state one cycle late. The path manager's same-cycle exception for the flit that ends answering does not matter here, because a soft-decoded flit never ends answering. A data flit whose bundle is not running when it reaches the head of the check is not written to the store. A flit whose bundle stops running before its slot is granted is written and committed with ``keep`` low, and the bundle state is not looked at again after the grant. Either way the event has ``TRO_SOFT_DATA`` clear, so the PSN stays open and the sender replays the flit. Link receive marks a hard-decoded flit that it holds back for the same reason. The two differ on purpose: a soft result can arrive after the partner has finished the initialization, and only a hard-decoded flit can end answering, so a soft-decoded data flit dropped while this end still answers may be a live flit that must be sent again.
+The soft flit check keeps a data flit only if the bundle of its path runs, with no initialization or timeout, from the check's slot request to the cycle in which the store takes its commit. It registers ``bundle_running``, so it sees the bundle state one cycle late, and it also watches ``bundle_init`` and ``bundle_flush`` of the bundle in every one of those cycles. The path manager's same-cycle exception for the flit that ends answering does not matter here, because a soft-decoded flit never ends answering. A data flit whose bundle is not running when it reaches the head of the check is not written to the store. A flit whose bundle stops running, or sees an initialization or timeout pulse, after its request is written and committed with ``keep`` low, so the store frees its slot and returns no credit for it. Its BSN belongs to the bundle's previous numbering, and storing it would corrupt the fresh reorder window. ``keep`` can therefore fall while the commit waits for the store, an exception to the stream rule. The store takes it in the cycle it accepts the commit, and the check shows that value in the ``m_commit_done`` cycle. Either way the check pulses ``stat_discard`` for the path with the event, and the top counts it with the initialization discards of the bundle. The event has ``TRO_SOFT_DATA`` clear, so the PSN stays open and the sender replays the flit. Link receive marks a hard-decoded flit that it holds back for the same reason. The two differ on purpose: a soft result can arrive after the partner has finished the initialization, and only a hard-decoded flit can end answering, so a soft-decoded data flit dropped while this end still answers may be a live flit that must be sent again.
 
 Write and read ports of the flit store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
