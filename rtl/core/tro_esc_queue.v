@@ -28,7 +28,8 @@ module tro_esc_queue #(
 
     // Status
     output wire [2:0] occupancy,
-    output wire       stat_refuse
+    output wire       stat_refuse,
+    output wire [3:0] stat_refuse_count
 );
 
   // Escalation queue shared by the paths. Every request is answered in its
@@ -553,12 +554,23 @@ module tro_esc_queue #(
 
   // Refusal count
   reg refuse_reg;
+  reg [3:0] refuse_count_reg;
+  reg [3:0] refuse_count;
+
+  always @* begin
+    refuse_count = 4'd0;
+    for (i = 0; i < PATHS; i = i + 1) begin
+      refuse_count = refuse_count + {3'd0, refuse[i]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      refuse_reg <= 1'b0;
+      refuse_reg       <= 1'b0;
+      refuse_count_reg <= 4'd0;
     end else begin
-      refuse_reg <= any_refused;
+      refuse_reg       <= any_refused;
+      refuse_count_reg <= refuse_count;
     end
   end
 
@@ -580,5 +592,6 @@ module tro_esc_queue #(
   assign m_load_tag   = load_tag_reg;
   assign occupancy    = occupancy_count;
   assign stat_refuse  = rst_n && refuse_reg;
+  assign stat_refuse_count = rst_n ? refuse_count_reg : 4'd0;
 
 endmodule

@@ -27,7 +27,8 @@ module tro_soft_decoder (
     output wire                         m_out_ok,
     output wire [                  3:0] m_out_half_iterations,
 
-    output wire busy
+    output wire busy,
+    output wire status_busy
 );
 
   localparam N = `TRO_CODE_N;
@@ -386,5 +387,8 @@ module tro_soft_decoder (
   assign m_out_ok = ok_reg;
   assign m_out_half_iterations = half_count_reg;
   assign busy = rst_n && ((state_reg != STATE_LOAD) || loading_reg);
+
+  // The status counts the block from its first load cycle
+  assign status_busy = busy || (rst_n && load_first);
 
 endmodule

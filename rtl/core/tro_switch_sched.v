@@ -43,7 +43,10 @@ module tro_switch_sched #(
     output wire [`TRO_DESC_W-1:0] m_grant_desc,
 
     // Backlog per output bundle, for the power manager
-    output wire [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] backlog
+    output wire [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] backlog,
+
+    // Backlog per output bundle and VC, for the status registers
+    output wire [BUNDLES*`TRO_VCS*(`TRO_SLOT_ID_W+1)-1:0] flow_backlog
 );
 
   localparam VCS = `TRO_VCS;
@@ -413,10 +416,31 @@ module tro_switch_sched #(
     end
   end
 
+  // Backlog per output bundle and VC
+  reg [COUNT_W-1:0] flow_backlog_reg[0:FLOWS-1];
+
+  always @(posedge clk) begin : flow_backlog_update
+    integer f;
+
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      if (!rst_n || bundle_drop[f/VCS]) begin
+        flow_backlog_reg[f] <= {COUNT_W{1'b0}};
+      end else begin
+        flow_backlog_reg[f] <= flow_backlog_reg[f]
+                    + {{(COUNT_W - 1) {1'b0}}, enqueue && ({rel_out, rel_vc} == f[BUNDLE_W:0])}
+                    - {{(COUNT_W - 1) {1'b0}}, flow_grant[f]};
+      end
+    end
+  end
+
   genvar bundle;
   generate
     for (bundle = 0; bundle < BUNDLES; bundle = bundle + 1) begin : g_backlog
       assign backlog[bundle*COUNT_W+:COUNT_W] = backlog_reg[bundle];
+    end
+
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin : g_flow_backlog
+      assign flow_backlog[flow*COUNT_W+:COUNT_W] = flow_backlog_reg[flow];
     end
   endgenerate
 

@@ -44,8 +44,9 @@ module tro_rb_window #(
     output wire                  m_entry_mark_valid,
     output wire [`TRO_REF_W-1:0] m_entry_mark_ref,
 
-    output wire stat_nak_received,
-    output wire stat_timeout
+    output wire                  stat_nak_received,
+    output wire                  stat_timeout,
+    output wire [`TRO_PSN_W-1:0] stat_open
 );
 
   localparam SLOTS = `TRO_PSN_WINDOW;
@@ -430,6 +431,26 @@ module tro_rb_window #(
     end
   end
 
+  // Open entries for the status registers, a cycle behind the open bits
+  reg [SLOT_W:0] open_count;
+  reg [SLOT_W:0] open_count_reg;
+  integer c;
+
+  always @* begin
+    open_count = {(SLOT_W + 1) {1'b0}};
+    for (c = 0; c < SLOTS; c = c + 1) begin
+      open_count = open_count + {{SLOT_W{1'b0}}, open_reg[c]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_count_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      open_count_reg <= open_count;
+    end
+  end
+
   // Outputs
   assign sent_accept = sent_take;
   assign next_psn = next_psn_reg;
@@ -445,5 +466,6 @@ module tro_rb_window #(
   assign m_entry_mark_ref = entry_mark_ref_reg;
   assign stat_nak_received = nak_event_reg;
   assign stat_timeout = timeout_event_reg;
+  assign stat_open = open_count_reg;
 
 endmodule

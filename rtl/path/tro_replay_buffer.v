@@ -73,7 +73,9 @@ module tro_replay_buffer #(
     output wire stat_nak_received,
     output wire stat_timeout,
     output wire stat_replay,
-    output wire [ENTRY_W:0] stat_flush_freed
+    output wire [ENTRY_W:0] stat_flush_freed,
+    output wire [ENTRY_W:0] stat_data_used,
+    output wire [`TRO_PSN_W-1:0] stat_psn_open
 );
 
 
@@ -187,7 +189,8 @@ module tro_replay_buffer #(
       .m_entry_mark_valid(m_entry_mark_valid),
       .m_entry_mark_ref  (m_entry_mark_ref),
       .stat_nak_received (stat_nak_received),
-      .stat_timeout      (stat_timeout)
+      .stat_timeout      (stat_timeout),
+      .stat_open         (stat_psn_open)
   );
 
   // Events from other paths, registered
@@ -461,14 +464,20 @@ module tro_replay_buffer #(
     end
   end
 
+  // Data entries in use, a cycle behind, for the status registers
+  reg [ENTRY_W:0] data_used_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_freed_reg <= {(ENTRY_W + 1) {1'b0}};
+      data_used_reg   <= {(ENTRY_W + 1) {1'b0}};
     end else begin
       flush_freed_reg <= flush ? used_count : {(ENTRY_W + 1) {1'b0}};
+      data_used_reg   <= used_count;
     end
   end
 
   assign stat_flush_freed = flush_freed_reg;
+  assign stat_data_used   = data_used_reg;
 
 endmodule
