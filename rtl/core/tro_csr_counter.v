@@ -3,7 +3,7 @@
 // Saturating event counter of the register block. The step is added to the
 // low STEP_W bits only, and the high part picks its own value or its
 // increment by the carry. The increment comes from registers alone, so an
-// event input sees a short adder and a select on its way to the read mux.
+// event input sees a short adder and a select on its way to the register.
 module tro_csr_counter #(
     parameter STEP_W = 8
 ) (
@@ -16,7 +16,7 @@ module tro_csr_counter #(
     input wire                       write,
     input wire [`TRO_APB_DATA_W-1:0] write_value,
 
-    output wire [`TRO_APB_DATA_W-1:0] count_next,
+    output wire [`TRO_APB_DATA_W-1:0] count,
     output wire                       reached
 );
 
@@ -41,7 +41,7 @@ module tro_csr_counter #(
   wire overflow = carry && high_full;
   wire [HIGH_W-1:0] high_next = carry ? high_up : high;
 
-  assign count_next = overflow ? COUNT_MAX : {high_next, low_sum[STEP_W-1:0]};
+  wire [COUNT_W-1:0] count_next = overflow ? COUNT_MAX : {high_next, low_sum[STEP_W-1:0]};
 
   // The maximum is reached from below when the high part is full and the low
   // part carries out or lands on all ones
@@ -56,5 +56,7 @@ module tro_csr_counter #(
       count_reg <= count_next;
     end
   end
+
+  assign count = count_reg;
 
 endmodule

@@ -36,6 +36,7 @@ module tro_path #(
     output wire                        lock,
     output wire [      `TRO_LANES-1:0] lane_lock,
     output wire                        lock_lost,
+    output wire                        deskew_error,
     output wire                        verdict_valid,
     output wire [`TRO_CORRECTED_W-1:0] verdict_corrected,
     output wire                        verdict_escalate,
@@ -153,7 +154,9 @@ module tro_path #(
     output wire                      stat_timeout,
     output wire                      stat_replay,
     output wire                      stat_idle_discard,
-    output wire [`TRO_REPLAY_ID_W:0] stat_flush_freed
+    output wire [`TRO_REPLAY_ID_W:0] stat_flush_freed,
+    output wire [`TRO_REPLAY_ID_W:0] stat_data_used,
+    output wire [    `TRO_PSN_W-1:0] stat_psn_open
 );
 
 
@@ -191,12 +194,10 @@ module tro_path #(
   wire [`TRO_BEAT_IDX_W-1:0] copy_beat;
   wire [`TRO_BEAT_W-1:0] copy_data;
 
-  // Flit store outcomes are counted per bundle by the store itself, and a
-  // deskew error shows as a lock that is not reached
+  // Flit store outcomes are counted per bundle by the store itself
   /* verilator lint_off UNUSEDSIGNAL */
   wire stat_duplicate;
   wire stat_beyond;
-  wire deskew_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The encoder stays cleared while the transmitter is off, so no beat
@@ -425,7 +426,9 @@ module tro_path #(
       .stat_nak_received (stat_nak_received),
       .stat_timeout      (stat_timeout),
       .stat_replay       (stat_replay),
-      .stat_flush_freed  (stat_flush_freed)
+      .stat_flush_freed  (stat_flush_freed),
+      .stat_data_used    (stat_data_used),
+      .stat_psn_open     (stat_psn_open)
   );
 
 endmodule

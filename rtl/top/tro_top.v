@@ -80,6 +80,10 @@ module tro_top #(
   wire [19:0] cfg_power_timeout;
   wire [19:0] cfg_wake_timeout;
   wire [19:0] cfg_holdoff;
+  // The path manager's receive silence rule has no input for it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] cfg_silence_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Path control from the path manager
   wire [PATHS*`TRO_PSTATE_W-1:0] path_state;
@@ -125,6 +129,7 @@ module tro_top #(
   wire [PATHS-1:0] lock;
   wire [PATHS*`TRO_LANES-1:0] lane_lock;
   wire [PATHS-1:0] lock_lost;
+  wire [PATHS-1:0] deskew_error;
   wire [PATHS-1:0] verdict_valid;
   wire [PATHS*`TRO_CORRECTED_W-1:0] verdict_corrected;
   wire [PATHS-1:0] verdict_escalate;
@@ -171,14 +176,16 @@ module tro_top #(
   wire [PATHS-1:0] soft_ok;
   wire [PATHS-1:0] soft_fail;
 
-  // The queue's refusals are counted per path through the drop pulses,
-  // and the soft decoders have no clock gate yet
+  // Queue and decoder status. The refusals reach the path counters through
+  // the drop pulses, and the register block counts them from the queue.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] esc_occupancy;
   wire esc_refuse_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] esc_occupancy;
+  wire [3:0] esc_refuse_count;
   wire [SOFT_DECODERS*4-1:0] out_half_iterations;
   wire [SOFT_DECODERS-1:0] soft_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SOFT_DECODERS-1:0] soft_status_busy;
 
   // Flit store writers (the paths, then the soft flit check) and readers
   wire [WRITERS-1:0] wr_req;
@@ -215,6 +222,7 @@ module tro_top #(
   wire [`TRO_DESC_W-1:0] grant_desc;
   wire [BUNDLES-1:0] out_room;
   wire [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] backlog;
+  wire [BUNDLES*`TRO_VCS*(`TRO_SLOT_ID_W+1)-1:0] flow_backlog;
   wire [PATHS-1:0] wake_req;
   wire [PATHS-1:0] desc_valid;
   wire [PATHS-1:0] desc_ready;
@@ -263,6 +271,8 @@ module tro_top #(
   wire [PATHS-1:0] stat_replay;
   wire [PATHS-1:0] stat_idle_discard;
   wire [PATHS*(`TRO_REPLAY_ID_W+1)-1:0] stat_flush_freed;
+  wire [PATHS*(`TRO_REPLAY_ID_W+1)-1:0] stat_data_used;
+  wire [PATHS*`TRO_PSN_W-1:0] stat_psn_open;
 
   // Credits wait one cycle for their qualification
   reg [PATHS*`TRO_VCS-1:0] credit_valid_reg;
@@ -386,6 +396,7 @@ module tro_top #(
           .lock(lock[gp]),
           .lane_lock(lane_lock[gp*`TRO_LANES+:`TRO_LANES]),
           .lock_lost(lock_lost[gp]),
+          .deskew_error(deskew_error[gp]),
           .verdict_valid(verdict_valid[gp]),
           .verdict_corrected(verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]),
           .verdict_escalate(verdict_escalate[gp]),
@@ -479,7 +490,9 @@ module tro_top #(
           .stat_timeout(stat_timeout[gp]),
           .stat_replay(stat_replay[gp]),
           .stat_idle_discard(stat_idle_discard[gp]),
-          .stat_flush_freed(stat_flush_freed[gp*(`TRO_REPLAY_ID_W+1)+:`TRO_REPLAY_ID_W+1])
+          .stat_flush_freed(stat_flush_freed[gp*(`TRO_REPLAY_ID_W+1)+:`TRO_REPLAY_ID_W+1]),
+          .stat_data_used(stat_data_used[gp*(`TRO_REPLAY_ID_W+1)+:`TRO_REPLAY_ID_W+1]),
+          .stat_psn_open(stat_psn_open[gp*`TRO_PSN_W+:`TRO_PSN_W])
       );
     end
   endgenerate
@@ -506,24 +519,25 @@ module tro_top #(
       .ENTRIES (ESC_ENTRIES),
       .DECODERS(SOFT_DECODERS)
   ) esc_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_esc_req   (esc_req),
-      .s_esc_tag   (esc_tag),
-      .s_esc_grant (esc_grant),
-      .s_esc_refuse(esc_refuse),
-      .s_esc_valid (esc_valid),
-      .s_esc_ready (esc_ready),
-      .s_esc_beat  (esc_beat),
-      .s_esc_data  (esc_data),
-      .s_esc_abort (esc_abort),
-      .m_load_valid(load_valid),
-      .m_load_ready(load_ready),
-      .m_load_beat (load_beat),
-      .m_load_data (load_data),
-      .m_load_tag  (load_tag),
-      .occupancy   (esc_occupancy),
-      .stat_refuse (esc_refuse_any)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_esc_req        (esc_req),
+      .s_esc_tag        (esc_tag),
+      .s_esc_grant      (esc_grant),
+      .s_esc_refuse     (esc_refuse),
+      .s_esc_valid      (esc_valid),
+      .s_esc_ready      (esc_ready),
+      .s_esc_beat       (esc_beat),
+      .s_esc_data       (esc_data),
+      .s_esc_abort      (esc_abort),
+      .m_load_valid     (load_valid),
+      .m_load_ready     (load_ready),
+      .m_load_beat      (load_beat),
+      .m_load_data      (load_data),
+      .m_load_tag       (load_tag),
+      .occupancy        (esc_occupancy),
+      .stat_refuse      (esc_refuse_any),
+      .stat_refuse_count(esc_refuse_count)
   );
 
   generate
@@ -553,7 +567,8 @@ module tro_top #(
           .m_out_tag            (out_tag[gd*`TRO_SOFT_TAG_W+:`TRO_SOFT_TAG_W]),
           .m_out_ok             (out_ok[gd]),
           .m_out_half_iterations(out_half_iterations[gd*4+:4]),
-          .busy                 (soft_busy[gd])
+          .busy                 (soft_busy[gd]),
+          .status_busy          (soft_status_busy[gd])
       );
     end
   endgenerate
@@ -655,7 +670,8 @@ module tro_top #(
       .m_grant_valid  (grant_valid),
       .m_grant_ready  (grant_ready),
       .m_grant_desc   (grant_desc),
-      .backlog        (backlog)
+      .backlog        (backlog),
+      .flow_backlog   (flow_backlog)
   );
 
   tro_multipath_sched #(
@@ -783,12 +799,10 @@ module tro_top #(
   // Events counted from two flit checks arrive as counts of up to two
   wire [PATHS*2-1:0] ev_crc_error;
   wire [PATHS*2-1:0] ev_flit_rx;
-  wire [  PATHS-1:0] path_pending;
   generate
     for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_event
       assign ev_crc_error[gp*2+:2] = {1'b0, stat_crc_error[gp]} + {1'b0, soft_crc_error[gp]};
-      assign ev_flit_rx[gp*2+:2] = {1'b0, stat_flit_rx[gp]} + {1'b0, soft_flit_rx[gp]};
-      assign path_pending[gp] = pending_count[gp*3+:3] != 3'd0;
+      assign ev_flit_rx[gp*2+:2]   = {1'b0, stat_flit_rx[gp]} + {1'b0, soft_flit_rx[gp]};
     end
   endgenerate
 
@@ -892,6 +906,7 @@ module tro_top #(
       .cfg_power_timeout    (cfg_power_timeout),
       .cfg_wake_timeout     (cfg_wake_timeout),
       .cfg_holdoff          (cfg_holdoff),
+      .cfg_silence_limit    (cfg_silence_limit),
       .path_state           (path_state),
       .lock                 (lock),
       .lane_lock            (lane_lock),
@@ -902,12 +917,18 @@ module tro_top #(
       .own_degraded         (own_degraded),
       .partner_degraded     (partner_degraded),
       .health               (health),
-      .path_pending         (path_pending),
+      .path_pending         (pending_count),
       .bundle_usable        (bundle_usable_positions),
       .bundle_parked        (bundle_parked),
       .bundle_requesting    (bundle_requesting),
       .bundle_answering     (bundle_answering),
       .bundle_load          (bundle_load),
+      .esc_occupancy        (esc_occupancy),
+      .soft_busy            (soft_status_busy),
+      .soft_half_iterations (out_half_iterations),
+      .replay_data_used     (stat_data_used),
+      .replay_psn_open      (stat_psn_open),
+      .backlog              (flow_backlog),
       .ev_verdict           (verdict_valid),
       .ev_corrected         (verdict_corrected),
       .ev_escalate          (verdict_valid & verdict_escalate),
@@ -924,6 +945,9 @@ module tro_top #(
       .ev_power_timeout     (ev_power_timeout),
       .ev_flit_rx           (ev_flit_rx),
       .ev_flit_tx           (stat_flit_tx),
+      .ev_deskew_error      (deskew_error),
+      .ev_lock_loss         (lock_lost),
+      .ev_esc_refused       (esc_refuse_count),
       .ev_duplicate         (ev_duplicate),
       .ev_over_credit       (ev_over_credit),
       .ev_unrouted          (ev_unrouted),
