@@ -1,8 +1,8 @@
 `include "tro_defs.vh"
 
-// Checker for tro_csr: APB handshake, response timing, interrupt bits and
-// their events, status reads, settings on their ports, and the counters
-// against a shadow copy kept from the bus and the steps.
+// Checker for tro_csr: APB handshake with its wait state, response timing,
+// interrupt bits and their events, status reads, settings on their ports, and
+// the counters against a shadow copy kept from the bus and the steps.
 // Reset is synchronous, so properties are qualified with rst_n as sampled.
 module tro_csr_chk #(
     parameter PATHS   = `TRO_PATHS,
@@ -42,6 +42,10 @@ module tro_csr_chk #(
     input logic [             19:0] cfg_power_timeout,
     input logic [             19:0] cfg_wake_timeout,
     input logic [             19:0] cfg_holdoff,
+    input logic [              9:0] cfg_silence_limit,
+    input logic [PATHS-1:0] cfg_path_enable,
+    input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input logic [PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
 
     // Status and events
     input logic [PATHS*`TRO_PSTATE_W-1:0] path_state,
@@ -54,12 +58,18 @@ module tro_csr_chk #(
     input logic [PATHS-1:0] own_degraded,
     input logic [PATHS-1:0] partner_degraded,
     input logic [PATHS*`TRO_HEALTH_W-1:0] health,
-    input logic [PATHS-1:0] path_pending,
+    input logic [PATHS*3-1:0] path_pending,
     input logic [BUNDLES*`TRO_POSITIONS-1:0] bundle_usable,
     input logic [BUNDLES*`TRO_POSITIONS-1:0] bundle_parked,
     input logic [BUNDLES-1:0] bundle_requesting,
     input logic [BUNDLES-1:0] bundle_answering,
     input logic [BUNDLES*(`TRO_SLOT_ID_W+1)-1:0] bundle_load,
+    input logic [2:0] esc_occupancy,
+    input logic [`TRO_SOFT_DECODERS-1:0] soft_busy,
+    input logic [`TRO_SOFT_DECODERS*4-1:0] soft_half_iterations,
+    input logic [PATHS*(`TRO_REPLAY_ID_W+1)-1:0] replay_data_used,
+    input logic [PATHS*`TRO_PSN_W-1:0] replay_psn_open,
+    input logic [BUNDLES*`TRO_VCS*(`TRO_SLOT_ID_W+1)-1:0] backlog,
     input logic [PATHS-1:0] ev_down,
     input logic [PATHS-1:0] ev_mismatch,
     input logic [PATHS-1:0] ev_power_timeout,
@@ -73,13 +83,14 @@ module tro_csr_chk #(
     input logic [7:0] irq_enable_reg,
     input logic [7:0] irq_set,
     input logic [7:0] irq_clear,
-    input logic [PATHS-1:0] path_enable_reg,
-    input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] path_bundle_reg,
-    input logic [PATHS*`TRO_POSITION_W-1:0] path_position_reg,
     input logic [PATHS*15*8-1:0] path_steps,
-    input logic [PATHS*15*`TRO_APB_DATA_W-1:0] path_counts_next,
+    input logic [PATHS*15*`TRO_APB_DATA_W-1:0] path_counts,
     input logic [BUNDLES*5*`TRO_EVENT_AMOUNT_W-1:0] bundle_steps,
-    input logic [BUNDLES*5*`TRO_APB_DATA_W-1:0] bundle_counts_next
+    input logic [BUNDLES*5*`TRO_APB_DATA_W-1:0] bundle_counts,
+    input logic [PATHS*2*4-1:0] rx_steps,
+    input logic [PATHS*2*`TRO_APB_DATA_W-1:0] rx_counts,
+    input logic [3:0] esc_refused_step,
+    input logic [`TRO_APB_DATA_W-1:0] esc_refused_count
 );
 
   localparam int DataW = `TRO_APB_DATA_W;
@@ -87,8 +98,14 @@ module tro_csr_chk #(
   localparam int PathStepW = 8;
   localparam int PathCounterCount = 15;
   localparam int BundleCounterCount = 5;
+  localparam int RxCounterCount = 2;
+  localparam int SmallStepW = 4;
   localparam int PathCounters = PATHS * PathCounterCount;
-  localparam int Counters = PathCounters + BUNDLES * BundleCounterCount;
+  localparam int BundleCounters = BUNDLES * BundleCounterCount;
+  localparam int RxCounters = PATHS * RxCounterCount;
+  localparam int RxCounterFirst = PathCounters + BundleCounters;
+  localparam int EscRefusedCounter = RxCounterFirst + RxCounters;
+  localparam int Counters = EscRefusedCounter + 1;
   localparam logic [DataW-1:0] CountMax = '1;
 
   // Word numbers of the map
@@ -100,6 +117,14 @@ module tro_csr_chk #(
   localparam int HealthCfgWord = 64;
   localparam int PathCntWord = 128;
   localparam int BundleCntWord = 256;
+  localparam int EscStatusWord = 8;
+  localparam int EscRefusedWord = 9;
+  localparam int SoftStatusWord = 10;
+  localparam int SilenceLimitWord = 78;
+  localparam int PathQueueWord = 320;
+  localparam int BacklogWord = 336;
+  localparam int RxCntWord = 352;
+  localparam int Settings = 15;
 
   // Interrupt bits
   localparam int IrqOverCredit = 0;
@@ -112,6 +137,7 @@ module tro_csr_chk #(
   localparam int IrqSaturated = 7;
 
   logic access;
+  logic first_cycle;
   logic done;
   logic read_done;
   int word;
@@ -119,10 +145,11 @@ module tro_csr_chk #(
   logic [DataW-1:0] shadow[Counters];
   logic [DataW-1:0] expected_next[Counters];
   logic [PathStepW-1:0] steps[Counters];
-  logic [DataW-1:0] counts_next[Counters];
+  logic [DataW-1:0] counts[Counters];
   logic reached_any;
 
   assign access = s_apb_psel && s_apb_penable;
+  assign first_cycle = access && !s_apb_pready;
   assign done = access && s_apb_pready;
   assign read_done = done && !s_apb_pwrite && !s_apb_pslverr;
   assign word = int'(s_apb_paddr[`TRO_APB_ADDR_W-1:2]);
@@ -145,6 +172,10 @@ module tro_csr_chk #(
                    (word - BundleCntWord) % 8 < BundleCounterCount) begin
         counter_number = PathCounters + ((word - BundleCntWord) / 8) * BundleCounterCount +
             (word - BundleCntWord) % 8;
+      end else if (word >= RxCntWord && word < RxCntWord + RxCounters) begin
+        counter_number = RxCounterFirst + word - RxCntWord;
+      end else if (word == EscRefusedWord) begin
+        counter_number = EscRefusedCounter;
       end
     end
   end
@@ -157,11 +188,17 @@ module tro_csr_chk #(
       logic [  DataW:0] sum;
       logic [DataW-1:0] base;
       if (counter < PathCounters) begin
-        steps[counter] = path_steps[counter*PathStepW+:PathStepW];
-        counts_next[counter] = path_counts_next[counter*DataW+:DataW];
+        steps[counter]  = path_steps[counter*PathStepW+:PathStepW];
+        counts[counter] = path_counts[counter*DataW+:DataW];
+      end else if (counter < RxCounterFirst) begin
+        steps[counter]  = PathStepW'(bundle_steps[(counter-PathCounters)*AmountW+:AmountW]);
+        counts[counter] = bundle_counts[(counter-PathCounters)*DataW+:DataW];
+      end else if (counter < EscRefusedCounter) begin
+        steps[counter]  = PathStepW'(rx_steps[(counter-RxCounterFirst)*SmallStepW+:SmallStepW]);
+        counts[counter] = rx_counts[(counter-RxCounterFirst)*DataW+:DataW];
       end else begin
-        steps[counter] = PathStepW'(bundle_steps[(counter-PathCounters)*AmountW+:AmountW]);
-        counts_next[counter] = bundle_counts_next[(counter-PathCounters)*DataW+:DataW];
+        steps[counter]  = PathStepW'(esc_refused_step);
+        counts[counter] = esc_refused_count;
       end
       base = (done && s_apb_pwrite && !s_apb_pslverr && counter_number == counter) ?
           s_apb_pwdata : shadow[counter];
@@ -200,9 +237,22 @@ module tro_csr_chk #(
   assert property (@(posedge clk) s_apb_pready |-> access)
   else $error("tro_csr: PREADY outside an access phase");
 
-  a_no_wait_state :
-  assert property (@(posedge clk) rst_n && s_apb_psel && !s_apb_penable |=> !rst_n || s_apb_pready)
-  else $error("tro_csr: access phase with a wait state");
+  // One wait state: PREADY low in the first access cycle, high in the second
+  a_wait_state :
+  assert property (@(posedge clk) rst_n && s_apb_psel && !s_apb_penable |=> !rst_n || !s_apb_pready)
+  else $error("tro_csr: access phase without its wait state");
+
+  a_ready_second :
+  assert property (@(posedge clk) rst_n && first_cycle |=> !rst_n || s_apb_pready)
+  else $error("tro_csr: no PREADY in the second access cycle");
+
+  a_ready_single :
+  assert property (@(posedge clk) s_apb_pready |=> !s_apb_pready)
+  else $error("tro_csr: PREADY high in two cycles running");
+
+  a_no_error_in_wait :
+  assert property (@(posedge clk) first_cycle |-> !s_apb_pslverr)
+  else $error("tro_csr: PSLVERR in the wait state");
 
   a_error_with_ready :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_pready)
@@ -268,32 +318,41 @@ module tro_csr_chk #(
   ))
   else $error("tro_csr: irq %0d does not follow IRQ_STATUS", $sampled(irq));
 
-  // Counters against the shadow, every cycle and on every read
+  // Counters against the shadow every cycle, and reads against the values of
+  // the first access cycle
   for (genvar counter = 0; counter < Counters; counter++) begin : g_counter
     a_count :
-    assert property (@(posedge clk) rst_n |-> counts_next[counter] == expected_next[counter])
-    else
-      $error(
-          "tro_csr: counter %0d goes to %h, expected %h",
-          counter,
-          counts_next[counter],
-          expected_next[counter]
-      );
+    assert property (@(posedge clk) rst_n |-> counts[counter] == shadow[counter])
+    else $error("tro_csr: counter %0d holds %h, expected %h", counter, counts[counter], shadow[counter]);
+  end
+
+  logic [DataW-1:0] counter_at_access;
+  logic [7:0] irq_raw_at_access;
+  logic [7:0] irq_enable_at_access;
+  always_ff @(posedge clk) begin
+    if (first_cycle) begin
+      counter_at_access <= counter_number >= 0 ? shadow[counter_number] : '0;
+      irq_raw_at_access <= irq_raw_reg;
+      irq_enable_at_access <= irq_enable_reg;
+    end
   end
 
   a_counter_read :
   assert property (@(posedge clk) done && !s_apb_pwrite && counter_number >= 0 |->
-      !s_apb_pslverr && s_apb_prdata == shadow[counter_number])
+      !s_apb_pslverr && s_apb_prdata == counter_at_access)
   else $error("tro_csr: counter read %h at %h", $sampled(s_apb_prdata), $sampled(s_apb_paddr));
 
   a_irq_raw_read :
   assert property (@(posedge clk) done && !s_apb_pwrite && word == IrqRawWord &&
-      s_apb_paddr[1:0] == 2'b00 |-> s_apb_prdata == {24'd0, irq_raw_reg})
-  else $error("tro_csr: IRQ_RAW read %h, holds %h", $sampled(s_apb_prdata), $sampled(irq_raw_reg));
+      s_apb_paddr[1:0] == 2'b00 |-> s_apb_prdata == {24'd0, irq_raw_at_access})
+  else
+    $error(
+        "tro_csr: IRQ_RAW read %h, held %h", $sampled(s_apb_prdata), $sampled(irq_raw_at_access)
+    );
 
   a_irq_status_read :
   assert property (@(posedge clk) done && !s_apb_pwrite && word == IrqStatusWord &&
-      s_apb_paddr[1:0] == 2'b00 |-> s_apb_prdata == {24'd0, irq_raw_reg & irq_enable_reg})
+      s_apb_paddr[1:0] == 2'b00 |-> s_apb_prdata == {24'd0, irq_raw_at_access & irq_enable_at_access})
   else $error("tro_csr: IRQ_STATUS read %h", $sampled(s_apb_prdata));
 
   // Status words as the map places the fields
@@ -327,21 +386,49 @@ module tro_csr_chk #(
     end
   end
 
-  // Status reads return the inputs of the setup phase
+  // Status reads return the inputs of the first access cycle
   logic [DataW-1:0] status_expected;
+  logic status_word;
+  always_comb begin
+    status_word = s_apb_paddr[1:0] == 2'b00 && ((word >= PathStatusWord &&
+        word < PathStatusWord + PATHS) || (word >= BundleStatusWord &&
+        word < BundleStatusWord + BUNDLES) || word == EscStatusWord || (word >= SoftStatusWord &&
+        word < SoftStatusWord + `TRO_SOFT_DECODERS) || (word >= PathQueueWord &&
+        word < PathQueueWord + PATHS) || (word >= BacklogWord &&
+        word < BacklogWord + BUNDLES * `TRO_VCS));
+  end
+
   always_ff @(posedge clk) begin
-    status_expected <= '0;
-    if (word >= PathStatusWord && word < PathStatusWord + PATHS) begin
-      status_expected <= path_status[word-PathStatusWord];
-    end else if (word >= BundleStatusWord && word < BundleStatusWord + BUNDLES) begin
-      status_expected <= bundle_status[word-BundleStatusWord];
+    if (first_cycle) begin
+      status_expected <= '0;
+      if (word >= PathStatusWord && word < PathStatusWord + PATHS) begin
+        status_expected <= path_status[word-PathStatusWord];
+      end else if (word >= BundleStatusWord && word < BundleStatusWord + BUNDLES) begin
+        status_expected <= bundle_status[word-BundleStatusWord];
+      end else if (word == EscStatusWord) begin
+        status_expected <= DataW'(esc_occupancy);
+      end else if (word >= SoftStatusWord && word < SoftStatusWord + `TRO_SOFT_DECODERS) begin
+        status_expected <= {
+          24'd0, soft_half_iterations[(word-SoftStatusWord)*4+:4], 3'd0, soft_busy[word-SoftStatusWord]
+        };
+      end else if (word >= PathQueueWord && word < PathQueueWord + PATHS) begin
+        status_expected <= {
+          9'd0,
+          replay_psn_open[(word-PathQueueWord)*`TRO_PSN_W+:`TRO_PSN_W],
+          2'd0,
+          replay_data_used[(word-PathQueueWord)*(`TRO_REPLAY_ID_W+1)+:`TRO_REPLAY_ID_W+1],
+          5'd0,
+          path_pending[(word-PathQueueWord)*3+:3]
+        };
+      end else if (word >= BacklogWord && word < BacklogWord + BUNDLES * `TRO_VCS) begin
+        status_expected <= DataW'(
+            backlog[(word-BacklogWord)*(`TRO_SLOT_ID_W+1)+:`TRO_SLOT_ID_W+1]);
+      end
     end
   end
 
   a_status_read :
-  assert property (@(posedge clk) read_done && ((word >= PathStatusWord &&
-      word < PathStatusWord + PATHS) || (word >= BundleStatusWord &&
-      word < BundleStatusWord + BUNDLES)) |-> s_apb_prdata == status_expected)
+  assert property (@(posedge clk) read_done && status_word |-> s_apb_prdata == status_expected)
   else
     $error(
         "tro_csr: status read %h at %h, inputs were %h",
@@ -357,9 +444,9 @@ module tro_csr_chk #(
     );
 
   // Settings read back exactly what their ports carry
-  logic [DataW-1:0] setting_ports[14];
+  logic [DataW-1:0] setting_ports[Settings];
   always_comb begin
-    for (int setting = 0; setting < 14; setting++) setting_ports[setting] = '0;
+    for (int setting = 0; setting < Settings; setting++) setting_ports[setting] = '0;
     setting_ports[0] = {
       cfg_timeout_weight, cfg_nak_weight, cfg_escalate_weight, 4'd0, cfg_health_shift
     };
@@ -376,11 +463,12 @@ module tro_csr_chk #(
     setting_ports[11] = DataW'(cfg_power_timeout);
     setting_ports[12] = DataW'(cfg_wake_timeout);
     setting_ports[13] = DataW'(cfg_holdoff);
+    setting_ports[14] = DataW'(cfg_silence_limit);
   end
 
   a_setting_read :
-  assert property (@(posedge clk) read_done && word >= HealthCfgWord && word < HealthCfgWord + 14
-      |-> s_apb_prdata == setting_ports[word-HealthCfgWord])
+  assert property (@(posedge clk) read_done && word >= HealthCfgWord &&
+      word < HealthCfgWord + Settings |-> s_apb_prdata == setting_ports[word-HealthCfgWord])
   else
     $error(
         "tro_csr: setting read %h at %h, ports carry %h",
@@ -393,8 +481,14 @@ module tro_csr_chk #(
         setting_ports[word-HealthCfgWord]
     );
 
+  // A zero in the receive silence limit is refused
+  a_silence_zero_refused :
+  assert property (@(posedge clk) done && s_apb_pwrite && word == SilenceLimitWord &&
+      s_apb_paddr[1:0] == 2'b00 && s_apb_pwdata[9:0] == 0 |-> s_apb_pslverr)
+  else $error("tro_csr: zero SILENCE_LIMIT accepted");
+
   // A placement change of a path that is not down, or has a pending block,
-  // is refused
+  // is refused as the first access cycle finds it
   logic [`TRO_PATH_ID_W-1:0] cfg_path;
   logic placement_change;
   logic path_busy;
@@ -404,15 +498,15 @@ module tro_csr_chk #(
     path_busy = 1'b0;
     if (word >= PathCfgWord && word < PathCfgWord + PATHS) begin
       placement_change =
-          s_apb_pwdata[5:4] != path_bundle_reg[cfg_path*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] ||
-          s_apb_pwdata[9:8] != path_position_reg[cfg_path*`TRO_POSITION_W+:`TRO_POSITION_W];
-      path_busy = path_pending[cfg_path] ||
+          s_apb_pwdata[5:4] != cfg_path_bundle[cfg_path*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] ||
+          s_apb_pwdata[9:8] != cfg_path_position[cfg_path*`TRO_POSITION_W+:`TRO_POSITION_W];
+      path_busy = path_pending[cfg_path*3+:3] != 0 ||
           path_state[cfg_path*`TRO_PSTATE_W+:`TRO_PSTATE_W] != `TRO_PSTATE_DOWN;
     end
   end
 
   a_placement_refused :
-  assert property (@(posedge clk) rst_n && s_apb_psel && !s_apb_penable && s_apb_pwrite &&
+  assert property (@(posedge clk) rst_n && first_cycle && s_apb_pwrite &&
       s_apb_paddr[1:0] == 2'b00 && placement_change && path_busy |=> !rst_n || s_apb_pslverr)
   else $error("tro_csr: placement change of a busy path accepted at %h", $sampled(s_apb_paddr));
 
@@ -420,11 +514,11 @@ module tro_csr_chk #(
   for (genvar first = 0; first < PATHS; first++) begin : g_first
     for (genvar second = first + 1; second < PATHS; second++) begin : g_second
       a_placement_unique :
-      assert property (@(posedge clk) rst_n && path_enable_reg[first] && path_enable_reg[second]
-          |-> path_bundle_reg[first*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] !=
-          path_bundle_reg[second*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] ||
-          path_position_reg[first*`TRO_POSITION_W+:`TRO_POSITION_W] !=
-          path_position_reg[second*`TRO_POSITION_W+:`TRO_POSITION_W])
+      assert property (@(posedge clk) rst_n && cfg_path_enable[first] && cfg_path_enable[second]
+          |-> cfg_path_bundle[first*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] !=
+          cfg_path_bundle[second*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] ||
+          cfg_path_position[first*`TRO_POSITION_W+:`TRO_POSITION_W] !=
+          cfg_path_position[second*`TRO_POSITION_W+:`TRO_POSITION_W])
       else $error("tro_csr: paths %0d and %0d share a bundle and position", first, second);
     end
   end
@@ -467,6 +561,10 @@ bind tro_csr tro_csr_chk #(
     .cfg_power_timeout    (cfg_power_timeout),
     .cfg_wake_timeout     (cfg_wake_timeout),
     .cfg_holdoff          (cfg_holdoff),
+    .cfg_silence_limit    (cfg_silence_limit),
+    .cfg_path_enable      (cfg_path_enable),
+    .cfg_path_bundle      (cfg_path_bundle),
+    .cfg_path_position    (cfg_path_position),
     .path_state           (path_state),
     .lock                 (lock),
     .lane_lock            (lane_lock),
@@ -483,6 +581,12 @@ bind tro_csr tro_csr_chk #(
     .bundle_requesting    (bundle_requesting),
     .bundle_answering     (bundle_answering),
     .bundle_load          (bundle_load),
+    .esc_occupancy        (esc_occupancy),
+    .soft_busy            (soft_busy),
+    .soft_half_iterations (soft_half_iterations),
+    .replay_data_used     (replay_data_used),
+    .replay_psn_open      (replay_psn_open),
+    .backlog              (backlog),
     .ev_down              (ev_down),
     .ev_mismatch          (ev_mismatch),
     .ev_power_timeout     (ev_power_timeout),
@@ -490,15 +594,16 @@ bind tro_csr tro_csr_chk #(
     .ev_unrouted          (ev_unrouted),
     .ev_timeout_discard   (ev_timeout_discard),
     .ev_init_discard      (ev_init_discard),
-    .irq_raw_reg          (irq_raw_reg),
-    .irq_enable_reg       (irq_enable_reg),
-    .irq_set              (irq_set),
-    .irq_clear            (irq_clear),
-    .path_enable_reg      (path_enable_reg),
-    .path_bundle_reg      (path_bundle_reg),
-    .path_position_reg    (path_position_reg),
-    .path_steps           (path_steps),
-    .path_counts_next     (path_counts_next),
-    .bundle_steps         (bundle_steps),
-    .bundle_counts_next   (bundle_counts_next)
+    .irq_raw_reg          (counters.irq_raw_reg),
+    .irq_enable_reg       (counters.irq_enable_reg),
+    .irq_set              (counters.irq_set),
+    .irq_clear            (counters.irq_clear),
+    .path_steps           (counters.path_steps),
+    .path_counts          (counters.path_counts),
+    .bundle_steps         (counters.bundle_steps),
+    .bundle_counts        (counters.bundle_counts),
+    .rx_steps             (counters.rx_steps),
+    .rx_counts            (counters.rx_counts),
+    .esc_refused_step     (ev_esc_refused),
+    .esc_refused_count    (counters.esc_refused_count)
 );

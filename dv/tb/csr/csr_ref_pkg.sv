@@ -12,6 +12,8 @@ package csr_ref_pkg;
   localparam int DataW = `TRO_APB_DATA_W;
   localparam int PathCounters = 15;
   localparam int BundleCounters = 5;
+  localparam int RxCounters = 2;
+  localparam int Decoders = `TRO_SOFT_DECODERS;
   localparam int IrqBits = 8;
 
   // Counter indices
@@ -35,6 +37,8 @@ package csr_ref_pkg;
   localparam int BundleUnrouted = 2;
   localparam int BundleTimeoutDiscard = 3;
   localparam int BundleInitDiscard = 4;
+  localparam int RxDeskewError = 0;
+  localparam int RxLockLoss = 1;
 
   // Interrupt bits
   localparam int IrqOverCredit = 0;
@@ -58,6 +62,9 @@ package csr_ref_pkg;
   localparam addr_t AddrIrqRaw = 12'h014;
   localparam addr_t AddrIrqEnable = 12'h018;
   localparam addr_t AddrIrqStatus = 12'h01C;
+  localparam addr_t AddrEscStatus = 12'h020;
+  localparam addr_t AddrEscRefused = 12'h024;
+  localparam addr_t AddrSoftStatus = 12'h028;
   localparam addr_t AddrPathCfg = 12'h040;
   localparam addr_t AddrPathStatus = 12'h060;
   localparam addr_t AddrRoute = 12'h080;
@@ -77,8 +84,12 @@ package csr_ref_pkg;
   localparam addr_t AddrPowerTimeout = 12'h12C;
   localparam addr_t AddrWakeTimeout = 12'h130;
   localparam addr_t AddrRestartHoldoff = 12'h134;
+  localparam addr_t AddrSilenceLimit = 12'h138;
   localparam addr_t AddrPathCnt = 12'h200;
   localparam addr_t AddrBundleCnt = 12'h400;
+  localparam addr_t AddrPathQueue = 12'h500;
+  localparam addr_t AddrBacklog = 12'h540;
+  localparam addr_t AddrRxCnt = 12'h580;
   localparam int PathCntStride = 'h40;
   localparam int BundleCntStride = 'h20;
 
@@ -112,6 +123,12 @@ package csr_ref_pkg;
     GroupSettings,
     GroupPathCnt,
     GroupBundleCnt,
+    GroupEscStatus,
+    GroupEscRefused,
+    GroupSoftStatus,
+    GroupPathQueue,
+    GroupBacklog,
+    GroupRxCnt,
     GroupUnmapped,
     GroupCount
   } group_e;
@@ -140,10 +157,11 @@ package csr_ref_pkg;
     word_t                 unclear_zero;
   } setting_t;
 
-  // Weights, timeouts and hold times refuse zero. DRAIN_LIMIT,
-  // RESTART_HOLDOFF and HEALTH_DOWN.TIMEOUTS are named neither way, so the
-  // bench takes either answer there and counts what it saw.
-  localparam int Settings = 16;
+  // Weights, timeouts, hold times, DRAIN_LIMIT, RESTART_HOLDOFF and
+  // SILENCE_LIMIT refuse zero, and HEALTH_DOWN.TIMEOUTS takes it. A field
+  // that the map named neither way would go in unclear_zero, where the bench
+  // takes either answer and counts what it saw.
+  localparam int Settings = 17;
   localparam setting_t SettingTable[Settings] = '{
       '{AddrLeader, 32'h0000_000F, 32'h0000_0000, '{32'h0, 32'h0, 32'h0}, 32'h0},
       '{AddrIrqEnable, 32'h0000_00FF, 32'h0000_0000, '{32'h0, 32'h0, 32'h0}, 32'h0},
@@ -155,18 +173,19 @@ package csr_ref_pkg;
           32'h0
       },
       '{AddrDegrade, 32'hFFFF_FFFF, 32'h0020_0040, '{32'h0, 32'h0, 32'h0}, 32'h0},
-      '{AddrHealthDown, 32'h000F_FFFF, 32'h0004_4000, '{32'h0, 32'h0, 32'h0}, 32'h000F_0000},
+      '{AddrHealthDown, 32'h000F_FFFF, 32'h0004_4000, '{32'h0, 32'h0, 32'h0}, 32'h0},
       '{AddrHealthHold, 32'h000F_FFFF, 32'h0000_0400, '{32'h000F_FFFF, 32'h0, 32'h0}, 32'h0},
       '{AddrLoad, 32'h0000_FFFF, 32'h0000_5028, '{32'h0, 32'h0, 32'h0}, 32'h0},
       '{AddrParkHold, 32'h0000_00FF, 32'h0000_0004, '{32'h0000_00FF, 32'h0, 32'h0}, 32'h0},
-      '{AddrDrainLimit, 32'h000F_FFFF, 32'h0000_1000, '{32'h0, 32'h0, 32'h0}, 32'h000F_FFFF},
+      '{AddrDrainLimit, 32'h000F_FFFF, 32'h0000_1000, '{32'h000F_FFFF, 32'h0, 32'h0}, 32'h0},
       '{AddrBacklogLimit, 32'h0000_03FF, 32'h0000_0040, '{32'h0, 32'h0, 32'h0}, 32'h0},
       '{AddrWeights, 32'h0000_1F1F, 32'h0000_0110, '{32'h0000_001F, 32'h0000_1F00, 32'h0}, 32'h0},
       '{AddrReplayTimeout, 32'h0000_FFFF, 32'h0000_04B0, '{32'h0000_FFFF, 32'h0, 32'h0}, 32'h0},
       '{AddrBundleTimeout, 32'h00FF_FFFF, 32'h0001_0000, '{32'h00FF_FFFF, 32'h0, 32'h0}, 32'h0},
       '{AddrPowerTimeout, 32'h000F_FFFF, 32'h0000_2000, '{32'h000F_FFFF, 32'h0, 32'h0}, 32'h0},
       '{AddrWakeTimeout, 32'h000F_FFFF, 32'h0000_8000, '{32'h000F_FFFF, 32'h0, 32'h0}, 32'h0},
-      '{AddrRestartHoldoff, 32'h000F_FFFF, 32'h0000_0400, '{32'h0, 32'h0, 32'h0}, 32'h000F_FFFF}
+      '{AddrRestartHoldoff, 32'h000F_FFFF, 32'h0000_0400, '{32'h000F_FFFF, 32'h0, 32'h0}, 32'h0},
+      '{AddrSilenceLimit, 32'h0000_03FF, 32'h0000_0200, '{32'h0000_03FF, 32'h0, 32'h0}, 32'h0}
   };
 
   // Where an address lands
@@ -194,6 +213,8 @@ package csr_ref_pkg;
     word_t reserve[Bundles][Vcs];
     word_t path_cnt[Paths][PathCounters];
     word_t bundle_cnt[Bundles][BundleCounters];
+    word_t rx_cnt[Paths][RxCounters];
+    word_t esc_refused;
     logic [IrqBits-1:0] irq_raw;
     logic [IrqBits-1:0] irq_raw_known;
     bit irq_reg;
@@ -203,8 +224,14 @@ package csr_ref_pkg;
     word_t path_status[Paths];
     bit path_pending[Paths];
     word_t bundle_status[Bundles];
+    word_t esc_status;
+    word_t soft_status[Decoders];
+    word_t path_queue[Paths];
+    word_t backlog[Bundles][Vcs];
     longint unsigned path_increment[Paths][PathCounters];
     longint unsigned bundle_increment[Bundles][BundleCounters];
+    longint unsigned rx_increment[Paths][RxCounters];
+    longint unsigned esc_increment;
     logic [IrqBits-1:0] irq_event;
 
     // Writes that meet hardware updates, applied at the clock edge
@@ -213,7 +240,7 @@ package csr_ref_pkg;
     word_t pending_data = '0;
     logic [IrqBits-1:0] pending_clear = '0;
     bit pending_count_write = 1'b0;
-    bit pending_count_bundle = 1'b0;
+    group_e pending_count_group = GroupPathCnt;
     int pending_count_index = 0;
     int pending_count_sub = 0;
     word_t pending_count_value = '0;
@@ -235,6 +262,8 @@ package csr_ref_pkg;
       for (int p = 0; p < Paths; p++) for (int i = 0; i < PathCounters; i++) path_cnt[p][i] = '0;
       for (int b = 0; b < Bundles; b++)
       for (int i = 0; i < BundleCounters; i++) bundle_cnt[b][i] = '0;
+      for (int p = 0; p < Paths; p++) for (int i = 0; i < RxCounters; i++) rx_cnt[p][i] = '0;
+      esc_refused = '0;
       irq_raw = '0;
       irq_raw_known = '1;
       pending_write = 1'b0;
@@ -248,12 +277,18 @@ package csr_ref_pkg;
       for (int p = 0; p < Paths; p++) begin
         path_status[p]  = '0;
         path_pending[p] = 1'b0;
+        path_queue[p]   = '0;
         for (int i = 0; i < PathCounters; i++) path_increment[p][i] = 0;
+        for (int i = 0; i < RxCounters; i++) rx_increment[p][i] = 0;
       end
       for (int b = 0; b < Bundles; b++) begin
         bundle_status[b] = BundleStatusReset;
         for (int i = 0; i < BundleCounters; i++) bundle_increment[b][i] = 0;
+        for (int v = 0; v < Vcs; v++) backlog[b][v] = '0;
       end
+      esc_status = '0;
+      for (int d = 0; d < Decoders; d++) soft_status[d] = '0;
+      esc_increment = 0;
       irq_event = '0;
     endfunction
 
@@ -275,6 +310,26 @@ package csr_ref_pkg;
       end else if (word >= int'(AddrIrqRaw) && word <= int'(AddrIrqStatus)) begin
         place.group = GroupIrq;
         place.index = (word - int'(AddrIrqRaw)) / 4;
+      end else if (word == int'(AddrEscStatus)) begin
+        place.group = GroupEscStatus;
+      end else if (word == int'(AddrEscRefused)) begin
+        place.group = GroupEscRefused;
+      end else if (word >= int'(AddrSoftStatus) && word < int'(AddrSoftStatus) + 4 * Decoders) begin
+        place.group = GroupSoftStatus;
+        place.index = (word - int'(AddrSoftStatus)) / 4;
+      end else if (word >= int'(AddrPathQueue) && word < int'(AddrPathQueue) + 4 * Paths) begin
+        place.group = GroupPathQueue;
+        place.index = (word - int'(AddrPathQueue)) / 4;
+      end else if (word >= int'(AddrBacklog) && word < int'(AddrBacklog) + 4 * Vcs * Bundles) begin
+        offset = word - int'(AddrBacklog);
+        place.group = GroupBacklog;
+        place.index = offset / (4 * Vcs);
+        place.sub = (offset / 4) % Vcs;
+      end else if (word >= int'(AddrRxCnt) && word < int'(AddrRxCnt) + 4 * RxCounters * Paths) begin
+        offset = word - int'(AddrRxCnt);
+        place.group = GroupRxCnt;
+        place.index = offset / (4 * RxCounters);
+        place.sub = (offset / 4) % RxCounters;
       end else if (word >= int'(AddrPathCfg) && word < int'(AddrPathCfg) + 4 * Paths) begin
         place.group = GroupPathCfg;
         place.index = (word - int'(AddrPathCfg)) / 4;
@@ -373,6 +428,12 @@ package csr_ref_pkg;
         end
         GroupPathCnt: answer.data = path_cnt[place.index][place.sub];
         GroupBundleCnt: answer.data = bundle_cnt[place.index][place.sub];
+        GroupEscStatus: answer.data = esc_status;
+        GroupEscRefused: answer.data = esc_refused;
+        GroupSoftStatus: answer.data = soft_status[place.index];
+        GroupPathQueue: answer.data = path_queue[place.index];
+        GroupBacklog: answer.data = backlog[place.index][place.sub];
+        GroupRxCnt: answer.data = rx_cnt[place.index][place.sub];
         default: begin
           answer.error  = 1'b1;
           answer.reason = address[1:0] != 2'b00 ? ErrorUnaligned : ErrorUnmapped;
@@ -484,16 +545,9 @@ package csr_ref_pkg;
         GroupPathCfg: path_cfg[place.index] = data & PathCfgMask;
         GroupRoute: route[place.index] = data & 32'h0000_0103;
         GroupReserve: reserve[place.index][place.sub] = data & ReserveMask;
-        GroupPathCnt: begin
+        GroupPathCnt, GroupBundleCnt, GroupRxCnt, GroupEscRefused: begin
           pending_count_write = 1'b1;
-          pending_count_bundle = 1'b0;
-          pending_count_index = place.index;
-          pending_count_sub = place.sub;
-          pending_count_value = data;
-        end
-        GroupBundleCnt: begin
-          pending_count_write = 1'b1;
-          pending_count_bundle = 1'b1;
+          pending_count_group = place.group;
           pending_count_index = place.index;
           pending_count_sub = place.sub;
           pending_count_value = data;
@@ -544,8 +598,8 @@ package csr_ref_pkg;
       for (int p = 0; p < Paths; p++) begin
         for (int i = 0; i < PathCounters; i++) begin
           bit written;
-          written = pending_count_write && !pending_count_bundle && pending_count_index == p &&
-              pending_count_sub == i;
+          written = pending_count_write && pending_count_group == GroupPathCnt &&
+              pending_count_index == p && pending_count_sub == i;
           finding = count(path_cnt[p][i], path_increment[p][i], written, pending_count_value);
           saturated_definite |= finding == 1;
           saturated_unclear |= finding == 2;
@@ -554,12 +608,29 @@ package csr_ref_pkg;
       for (int b = 0; b < Bundles; b++) begin
         for (int i = 0; i < BundleCounters; i++) begin
           bit written;
-          written = pending_count_write && pending_count_bundle && pending_count_index == b &&
-              pending_count_sub == i;
+          written = pending_count_write && pending_count_group == GroupBundleCnt &&
+              pending_count_index == b && pending_count_sub == i;
           finding = count(bundle_cnt[b][i], bundle_increment[b][i], written, pending_count_value);
           saturated_definite |= finding == 1;
           saturated_unclear |= finding == 2;
         end
+      end
+      for (int p = 0; p < Paths; p++) begin
+        for (int i = 0; i < RxCounters; i++) begin
+          bit written;
+          written = pending_count_write && pending_count_group == GroupRxCnt &&
+              pending_count_index == p && pending_count_sub == i;
+          finding = count(rx_cnt[p][i], rx_increment[p][i], written, pending_count_value);
+          saturated_definite |= finding == 1;
+          saturated_unclear |= finding == 2;
+        end
+      end
+      begin
+        bit written;
+        written = pending_count_write && pending_count_group == GroupEscRefused;
+        finding = count(esc_refused, esc_increment, written, pending_count_value);
+        saturated_definite |= finding == 1;
+        saturated_unclear |= finding == 2;
       end
 
       // Set wins over a clear of the same bit

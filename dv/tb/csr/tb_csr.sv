@@ -1,4 +1,4 @@
-// Testbench of tro_csr: register map, refusals, interrupts, counters and resets
+// Testbench of tro_csr: register map, wait state, refusals, interrupts, counters and resets
 
 `include "tro_defs.vh"
 
@@ -23,6 +23,11 @@ module tb_csr;
   localparam int LoadW = SlotIdW + 1;
   localparam int AmountW = `TRO_EVENT_AMOUNT_W;
   localparam int CountW = 2;
+  localparam int PendingW = 3;
+  localparam int UsedW = `TRO_REPLAY_ID_W + 1;
+  localparam int OpenW = `TRO_PSN_W;
+  localparam int HalfW = 4;
+  localparam int RefusedW = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,6 +76,7 @@ module tb_csr;
   logic [                   19:0] cfg_power_timeout;
   logic [                   19:0] cfg_wake_timeout;
   logic [                   19:0] cfg_holdoff;
+  logic [                    9:0] cfg_silence_limit;
   logic                           irq;
 
   // Counter events: random traffic and directed pulses, combined
@@ -91,6 +97,9 @@ module tb_csr;
     logic [Paths-1:0]            power_timeout;
     logic [Paths*CountW-1:0]     flit_rx;
     logic [Paths-1:0]            flit_tx;
+    logic [Paths-1:0]            deskew_error;
+    logic [Paths-1:0]            lock_loss;
+    logic [RefusedW-1:0]         esc_refused;
     logic [Bundles*AmountW-1:0]  duplicate;
     logic [Bundles*AmountW-1:0]  over_credit;
     logic [Bundles*AmountW-1:0]  unrouted;
@@ -110,12 +119,18 @@ module tb_csr;
     logic [Paths-1:0]             own_degraded;
     logic [Paths-1:0]             partner_degraded;
     logic [Paths*HealthW-1:0]     health;
-    logic [Paths-1:0]             path_pending;
+    logic [Paths*PendingW-1:0]    path_pending;
     logic [Bundles*Positions-1:0] bundle_usable;
     logic [Bundles*Positions-1:0] bundle_parked;
     logic [Bundles-1:0]           bundle_requesting;
     logic [Bundles-1:0]           bundle_answering;
     logic [Bundles*LoadW-1:0]     bundle_load;
+    logic [2:0]                   esc_occupancy;
+    logic [Decoders-1:0]          soft_busy;
+    logic [Decoders*HalfW-1:0]    soft_half_iterations;
+    logic [Paths*UsedW-1:0]       replay_data_used;
+    logic [Paths*OpenW-1:0]       replay_psn_open;
+    logic [Bundles*Vcs*LoadW-1:0] backlog;
   } status_t;
 
   events_t random_events;
@@ -172,6 +187,7 @@ module tb_csr;
       .cfg_power_timeout    (cfg_power_timeout),
       .cfg_wake_timeout     (cfg_wake_timeout),
       .cfg_holdoff          (cfg_holdoff),
+      .cfg_silence_limit    (cfg_silence_limit),
       .path_state           (status.path_state),
       .lock                 (status.lock),
       .lane_lock            (status.lane_lock),
@@ -188,6 +204,12 @@ module tb_csr;
       .bundle_requesting    (status.bundle_requesting),
       .bundle_answering     (status.bundle_answering),
       .bundle_load          (status.bundle_load),
+      .esc_occupancy        (status.esc_occupancy),
+      .soft_busy            (status.soft_busy),
+      .soft_half_iterations (status.soft_half_iterations),
+      .replay_data_used     (status.replay_data_used),
+      .replay_psn_open      (status.replay_psn_open),
+      .backlog              (status.backlog),
       .ev_verdict           (events.verdict),
       .ev_corrected         (events.corrected),
       .ev_escalate          (events.escalate),
@@ -204,6 +226,9 @@ module tb_csr;
       .ev_power_timeout     (events.power_timeout),
       .ev_flit_rx           (events.flit_rx),
       .ev_flit_tx           (events.flit_tx),
+      .ev_deskew_error      (events.deskew_error),
+      .ev_lock_loss         (events.lock_loss),
+      .ev_esc_refused       (events.esc_refused),
       .ev_duplicate         (events.duplicate),
       .ev_over_credit       (events.over_credit),
       .ev_unrouted          (events.unrouted),
@@ -281,7 +306,10 @@ module tb_csr;
       if (chance(event_permille * 4))
         next_events.flit_rx[p*CountW+:CountW] = CountW'($urandom_range(2, 1));
       next_events.flit_tx[p] = chance(event_permille * 4);
+      next_events.deskew_error[p] = chance(event_permille / 4);
+      next_events.lock_loss[p] = chance(event_permille / 4);
     end
+    if (chance(event_permille)) next_events.esc_refused = RefusedW'($urandom_range(Paths, 1));
     for (int b = 0; b < Bundles; b++) begin
       if (chance(event_permille)) next_events.duplicate[b*AmountW+:AmountW] = AmountW'($urandom);
       if (chance(event_permille / 4))
@@ -311,8 +339,16 @@ module tb_csr;
         next_status.own_degraded[p] = 1'($urandom);
         next_status.partner_degraded[p] = 1'($urandom);
         next_status.health[p*HealthW+:HealthW] = HealthW'($urandom);
-        next_status.path_pending[p] = 1'($urandom);
+        next_status.path_pending[p*PendingW+:PendingW] = PendingW'($urandom);
+        next_status.replay_data_used[p*UsedW+:UsedW] = UsedW'($urandom_range(32, 0));
+        next_status.replay_psn_open[p*OpenW+:OpenW] = OpenW'($urandom_range(64, 0));
       end
+    end
+    if (chance(permille)) begin
+      next_status.esc_occupancy = 3'($urandom_range(4, 0));
+      next_status.soft_busy = Decoders'($urandom);
+      next_status.soft_half_iterations = (Decoders * HalfW)'($urandom);
+      next_status.backlog = (Bundles * Vcs * LoadW)'({$urandom, $urandom, $urandom});
     end
     for (int b = 0; b < Bundles; b++) begin
       if (chance(permille)) begin
@@ -380,7 +416,7 @@ module tb_csr;
   int cover_timeout_without_discard = 0;
   int cover_irq_rise = 0;
   int cover_irq_fall = 0;
-  int cover_read_setup_value = 0;
+  int cover_wait_low = 0;
   int saturation_notes = 0;
 
   // Monitor: every completed access and every cycle against the model.
@@ -420,7 +456,14 @@ module tb_csr;
       word[15] = status.partner_degraded[p];
       word[31:16] = status.health[p*HealthW+:HealthW];
       model.path_status[p] = word;
-      model.path_pending[p] = status.path_pending[p];
+      model.path_pending[p] = status.path_pending[p*PendingW+:PendingW] != 0;
+      word = '0;
+      word[2:0] = status.path_pending[p*PendingW+:PendingW];
+      word[13:8] = status.replay_data_used[p*UsedW+:UsedW];
+      word[22:16] = status.replay_psn_open[p*OpenW+:OpenW];
+      model.path_queue[p] = word;
+      model.rx_increment[p][RxDeskewError] = longint'(events.deskew_error[p]);
+      model.rx_increment[p][RxLockLoss] = longint'(events.lock_loss[p]);
 
       model.path_increment[p][PathCorrected] =
           events.verdict[p] ? longint'(events.corrected[p*CorrectedW+:CorrectedW]) : 0;
@@ -457,7 +500,18 @@ module tb_csr;
           longint'(events.timeout_discard[b*AmountW+:AmountW]);
       model.bundle_increment[b][BundleInitDiscard] =
           longint'(events.init_discard[b*AmountW+:AmountW]);
+      for (int v = 0; v < Vcs; v++)
+      model.backlog[b][v] = 32'(status.backlog[(b*Vcs+v)*LoadW+:LoadW]);
     end
+    model.esc_status = 32'(status.esc_occupancy);
+    for (int d = 0; d < Decoders; d++) begin
+      word_t word;
+      word = '0;
+      word[0] = status.soft_busy[d];
+      word[7:4] = status.soft_half_iterations[d*HalfW+:HalfW];
+      model.soft_status[d] = word;
+    end
+    model.esc_increment = longint'(events.esc_refused);
     model.irq_event[IrqOverCredit] = |events.over_credit;
     model.irq_event[IrqUnrouted] = |events.unrouted;
     // A bundle that starts requesting again has timed out
@@ -521,10 +575,13 @@ module tb_csr;
     check_field(32'(cfg_power_timeout), AddrPowerTimeout, 32'h000F_FFFF, "cfg_power_timeout");
     check_field(32'(cfg_wake_timeout), AddrWakeTimeout, 32'h000F_FFFF, "cfg_wake_timeout");
     check_field(32'(cfg_holdoff), AddrRestartHoldoff, 32'h000F_FFFF, "cfg_holdoff");
+    check_field(32'(cfg_silence_limit), AddrSilenceLimit, 32'h0000_03FF, "cfg_silence_limit");
   endfunction
 
-  // A completed access against the model. A refusal may be decided in any
-  // cycle of the access, because the status it depends on can change.
+  // A completed access against the model. A read returns the value of the
+  // first access cycle, the second answer of the access. A refusal may be
+  // decided in any cycle of the access, because the status it depends on can
+  // change.
   function automatic void check_completion(input bit error, input word_t data);
     bit error_ok;
     bit data_ok;
@@ -534,7 +591,7 @@ module tb_csr;
     place_t place;
 
     place = model.locate(access_address);
-    last = access_answers[$];
+    last = access_answers.size() > 1 ? access_answers[1] : access_answers[$];
     error_ok = 1'b0;
     error_open = 1'b0;
     foreach (access_answers[i]) begin
@@ -571,17 +628,7 @@ module tb_csr;
       cover_read[place.group]++;
       if (last.error) cover_error[last.reason]++;
 
-      // A register reads its value of the completing cycle. Status inputs
-      // may be sampled in any cycle of the access.
       data_ok = answer_matches(data, last);
-      if (place.group inside {GroupPathStatus, GroupBundleStatus}) begin
-        foreach (access_answers[i]) begin
-          if (!data_ok && answer_matches(data, access_answers[i])) begin
-            data_ok = 1'b1;
-            cover_read_setup_value++;
-          end
-        end
-      end
       if (error) data_ok = data_ok && data == '0;
       check(data_ok, $sformatf(
             "read 0x%03h: 0x%08h, expected 0x%08h under mask 0x%08h",
@@ -653,8 +700,15 @@ module tb_csr;
         access_answers.push_back(answer);
       end
       if (apb_psel && apb_penable && access_open) begin
-        if (access_first_cycle && !access_in_access_phase)
-          check(apb_pready, "access phase after a setup in the first cycle after reset waits");
+        // One wait state: PREADY low in the first access cycle, high in the
+        // second, and PSLVERR only with PREADY
+        if (!access_in_access_phase) begin
+          check(!apb_pready, "PREADY high in the first access cycle");
+          check(!apb_pslverr, "PSLVERR high in the first access cycle");
+          if (!apb_pready) cover_wait_low++;
+        end else begin
+          check(apb_pready, "PREADY low in the second access cycle");
+        end
         if (!apb_pready) cover_wait_states++;
         access_in_access_phase = 1'b1;
         if (apb_pready) begin
@@ -690,6 +744,14 @@ module tb_csr;
     u_apb.read_check(address, answer.data, answer.known, answer.error);
   endtask
 
+  // A read whose expected value the monitor takes from the first access
+  // cycle, for inputs that change while the read runs
+  task automatic read_expect_at_first_cycle(input addr_t address);
+    logic [DataW-1:0] data;
+    logic error;
+    u_apb.transfer(1'b0, address, '0, data, error);
+  endtask
+
   task automatic write_expect(input addr_t address, input word_t data, input bit refused);
     u_apb.write(address, data, refused);
     read_expect(address & ~addr_t'(3));
@@ -719,6 +781,10 @@ module tb_csr;
 
   function automatic addr_t bundle_cnt_address(input int bundle, input int index);
     return AddrBundleCnt + addr_t'(BundleCntStride * bundle + 4 * index);
+  endfunction
+
+  function automatic addr_t rx_cnt_address(input int path, input int index);
+    return AddrRxCnt + addr_t'(8 * path + 4 * index);
   endfunction
 
   function automatic addr_t reserve_address(input int bundle, input int vc);
@@ -759,8 +825,19 @@ module tb_csr;
       return AddrRoute + addr_t'(4 * $urandom_range(Nodes - 1, 0));
     end else if (choice < 94) begin
       return reserve_address($urandom_range(Bundles - 1, 0), $urandom_range(Vcs - 1, 0));
-    end else if (choice < 97) begin
+    end else if (choice < 96) begin
       return AddrBundleStatus + addr_t'(4 * $urandom_range(Bundles - 1, 0));
+    end else if (choice < 97) begin
+      return rx_cnt_address($urandom_range(Paths - 1, 0), $urandom_range(RxCounters - 1, 0));
+    end else if (choice < 98) begin
+      case ($urandom_range(3, 0))
+        0: return AddrEscStatus;
+        1: return AddrEscRefused;
+        2: return AddrSoftStatus + addr_t'(4 * $urandom_range(Decoders - 1, 0));
+        default: return AddrPathQueue + addr_t'(4 * $urandom_range(Paths - 1, 0));
+      endcase
+    end else if (choice < 99) begin
+      return AddrBacklog + addr_t'(4 * $urandom_range(Bundles * Vcs - 1, 0));
     end
     return addr_t'(4 * $urandom_range(3, 0));
   endfunction
@@ -771,7 +848,7 @@ module tb_csr;
     place = model.locate(address);
     case (place.group)
       GroupReserve: return chance(850) ? word_t'($urandom_range(40, 1)) : word_t'($urandom);
-      GroupPathCnt, GroupBundleCnt: begin
+      GroupPathCnt, GroupBundleCnt, GroupRxCnt, GroupEscRefused: begin
         if (chance(300)) return CounterMax - word_t'($urandom_range(300, 0));
         return word_t'($urandom);
       end
@@ -858,6 +935,10 @@ module tb_csr;
         for (int i = 0; i < BundleCounters; i++)
         write_expect(bundle_cnt_address(b, i), $urandom, 1'b0);
       end
+      for (int p = 0; p < Paths; p++) begin
+        for (int i = 0; i < RxCounters; i++) write_expect(rx_cnt_address(p, i), $urandom, 1'b0);
+      end
+      write_expect(AddrEscRefused, $urandom, 1'b0);
 
       // Read-only registers ignore writes without an error
       for (int word = 0; word < 4; word++) write_expect(addr_t'(4 * word), $urandom, 1'b0);
@@ -865,6 +946,12 @@ module tb_csr;
       for (int p = 0; p < Paths; p++) write_expect(AddrPathStatus + addr_t'(4 * p), $urandom, 1'b0);
       for (int b = 0; b < Bundles; b++)
       write_expect(AddrBundleStatus + addr_t'(4 * b), $urandom, 1'b0);
+      write_expect(AddrEscStatus, $urandom, 1'b0);
+      for (int d = 0; d < Decoders; d++)
+      write_expect(AddrSoftStatus + addr_t'(4 * d), $urandom, 1'b0);
+      for (int p = 0; p < Paths; p++) write_expect(AddrPathQueue + addr_t'(4 * p), $urandom, 1'b0);
+      for (int f = 0; f < Bundles * Vcs; f++)
+      write_expect(AddrBacklog + addr_t'(4 * f), $urandom, 1'b0);
     end
     read_all_registers();
   endtask
@@ -953,6 +1040,15 @@ module tb_csr;
       end
       write_expect(entry.address, entry.reset_value, 1'b0);
     end
+
+    // Zero in the limit with only unused bits set, the smallest and largest
+    // limits, and a zero count of timeouts, which is taken
+    write_expect(AddrSilenceLimit, 32'hFFFF_FC00, 1'b1);
+    write_expect(AddrSilenceLimit, 32'h0000_0001, 1'b0);
+    write_expect(AddrSilenceLimit, 32'h0000_03FF, 1'b0);
+    write_expect(AddrSilenceLimit, 32'h0000_0200, 1'b0);
+    write_expect(AddrHealthDown, 32'h0000_4000, 1'b0);
+    write_expect(AddrHealthDown, 32'h0004_4000, 1'b0);
   endtask
 
   // Interrupt status, enable and irq, with a set meeting a clear
@@ -981,11 +1077,12 @@ module tb_csr;
       read_expect(AddrIrqRaw);
       repeat (2) @(posedge clk);
 
-      // Set in the access phase of the clear: the bit stays set
+      // Set in the cycle in which the clear lands, the second access cycle:
+      // the bit stays set
       fork
         u_apb.write(AddrIrqStatus, word_t'(1 << bit_index));
         begin
-          @(posedge clk);
+          repeat (2) @(posedge clk);
           pulse_events(pulse);
         end
       join
@@ -1049,6 +1146,40 @@ module tb_csr;
       repeat (3) pulse_events(pulse);
       for (int i = 0; i < BundleCounters; i++) read_expect(bundle_cnt_address(b, i));
     end
+    read_expect(AddrIrqRaw);
+    u_apb.write(AddrIrqStatus, 32'hFF);
+
+    // Receive adapter events on each path, and refusals of several paths in
+    // one cycle
+    for (int p = 0; p < Paths; p++) begin
+      pulse = '0;
+      pulse.deskew_error[p] = 1'b1;
+      pulse.lock_loss[p] = p % 2 == 0;
+      pulse.lock_loss[(p+1)%Paths] = 1'b1;
+      repeat (p % 3 + 1) pulse_events(pulse);
+      for (int i = 0; i < RxCounters; i++) read_expect(rx_cnt_address(p, i));
+    end
+    for (int amount = 1; amount <= Paths; amount++) begin
+      pulse = '0;
+      pulse.esc_refused = RefusedW'(amount);
+      pulse_events(pulse);
+      read_expect(AddrEscRefused);
+    end
+
+    // Saturation of the refusal count and a receive adapter counter
+    u_apb.write(AddrEscRefused, CounterMax - 3);
+    pulse = '0;
+    pulse.esc_refused = RefusedW'(Paths);
+    pulse_events(pulse);
+    repeat (2) @(posedge clk);
+    read_expect(AddrEscRefused);
+    read_expect(AddrIrqRaw);
+    u_apb.write(AddrIrqStatus, 32'hFF);
+    u_apb.write(rx_cnt_address(4, RxLockLoss), CounterMax - 1);
+    pulse = '0;
+    pulse.lock_loss[4] = 1'b1;
+    repeat (2) pulse_events(pulse);
+    read_expect(rx_cnt_address(4, RxLockLoss));
     read_expect(AddrIrqRaw);
     u_apb.write(AddrIrqStatus, 32'hFF);
 
@@ -1119,7 +1250,7 @@ module tb_csr;
         if (trial % 2 == 0) u_apb.write(path_cnt_address(path, PathTimeout), value);
         else u_apb.write(bundle_cnt_address(bundle, BundleUnrouted), value);
         begin
-          @(posedge clk);
+          repeat (2) @(posedge clk);
           pulse_events(pulse);
         end
       join
@@ -1137,6 +1268,24 @@ module tb_csr;
       @(posedge clk);
       for (int p = 0; p < Paths; p++) read_expect(AddrPathStatus + addr_t'(4 * p));
       for (int b = 0; b < Bundles; b++) read_expect(AddrBundleStatus + addr_t'(4 * b));
+      read_expect(AddrEscStatus);
+      for (int d = 0; d < Decoders; d++) read_expect(AddrSoftStatus + addr_t'(4 * d));
+      for (int p = 0; p < Paths; p++) read_expect(AddrPathQueue + addr_t'(4 * p));
+      for (int f = 0; f < Bundles * Vcs; f++) read_expect(AddrBacklog + addr_t'(4 * f));
+    end
+
+    // A status input that changes in every cycle: the read returns the value
+    // of the first access cycle
+    for (int round = 0; round < 8; round++) begin
+      fork
+        read_expect_at_first_cycle(AddrPathQueue + addr_t'(4 * (round % Paths)));
+        begin
+          repeat (4) begin
+            directed_status <= random_status_change(directed_status, 1000);
+            @(posedge clk);
+          end
+        end
+      join
     end
     directed_status <= reset_status();
     @(posedge clk);
@@ -1282,6 +1431,7 @@ module tb_csr;
       end
     end
     check(cover_back_to_back > 0, "cover point not hit: back-to-back transfers");
+    check(cover_wait_low > 0, "cover point not hit: wait state");
     check(cover_first_cycle_read > 0, "cover point not hit: read in the first cycle after reset");
     check(cover_first_cycle_write > 0, "cover point not hit: write in the first cycle after reset");
     check(cover_reset_in_setup > 0, "cover point not hit: reset in a setup phase");
@@ -1295,8 +1445,7 @@ module tb_csr;
     check(cover_irq_rise > 0 && cover_irq_fall > 0, "cover point not hit: irq rise and fall");
     check(unhit == 0, $sformatf("%0d register or error cover points not hit", unhit));
 
-    $display("csr: wait states %0d, status reads matching an earlier cycle %0d", cover_wait_states,
-             cover_read_setup_value);
+    $display("csr: wait states %0d", cover_wait_states);
     $display("csr: unclear zero settings answered OKAY %0d, PSLVERR %0d", unclear_zero_answers[0],
              unclear_zero_answers[1]);
     $display("csr: saturations with an unclear interrupt %0d", model.unclear_saturation_seen);
