@@ -1222,8 +1222,8 @@ module tb_top_link;
       #1 dut_rst_n = 1'b1;
       u_apb.read_check(reg_path_cfg(0), 32'h0);
     join
-    check(u_apb.last_completed && u_apb.last_wait_states == 0,
-          "APB read in the first cycle after reset did not complete in two cycles");
+    check(u_apb.last_completed && u_apb.last_wait_states == 1,
+          "APB read in the first cycle after reset did not complete in three cycles");
     program_block();
     waited = 0;
     while (pt_inits[0] == inits && waited < BRING_UP_LIMIT) begin

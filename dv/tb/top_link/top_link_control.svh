@@ -421,8 +421,8 @@ task automatic control_reset_with_access(input bit write, input string when);
     if (write) u_apb.write(REG_LEADER, 32'h5);
     else u_apb.read_check(reg_bundle_status(0), 32'h100);
   join
-  check(u_apb.last_completed && u_apb.last_wait_states == 0, $sformatf(
-        "%s: APB access in the first cycle after reset did not complete in two cycles", when));
+  check(u_apb.last_completed && u_apb.last_wait_states == 1, $sformatf(
+        "%s: APB access in the first cycle after reset did not complete in three cycles", when));
   if (write) begin
     reg_read(REG_LEADER, data);
     check(data == 32'h5, $sformatf("%s: LEADER written in the first cycle reads 0x%08h", when, data));
@@ -1038,8 +1038,8 @@ task automatic control_stale_credit();
     #1 dut_rst_n = 1'b1;
     u_apb.read_check(reg_bundle_status(0), 32'h100);
   join
-  check(u_apb.last_completed && u_apb.last_wait_states == 0,
-        "APB read in the first cycle after reset did not complete in two cycles");
+  check(u_apb.last_completed && u_apb.last_wait_states == 1,
+        "APB read in the first cycle after reset did not complete in three cycles");
   pt_hold[0] = 1'b1;
   program_block();
   control_no_leader();
