@@ -2204,6 +2204,7 @@ Status
 
 All bundles are requesting after reset, which gives ``BUNDLE_STATUS`` its
 reset value of 0x00000100.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 10 46

@@ -83,7 +83,7 @@ sections after it fix what each group carries and when.
    * - ``tro_path_manager``
      - Configuration, PHY power handshake, health and drain inputs, the ACK records of every link receive, path states and weights, restart and epoch control, link-state content, bundle initialization.
    * - ``tro_csr``
-     - APB slave, configuration out, status and counter events in, ``irq``.
+     - APB slave, configuration out, status and counter events in, ``irq``. Its modules are described in `Register block`_.
 
 Path control
 ~~~~~~~~~~~~
@@ -190,3 +190,62 @@ A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse tha
 A reader raises ``m_rd_req`` with the slot and holds it until ``m_rd_grant``, a one-cycle pulse. Payload word k then arrives with ``m_rd_valid`` in cycle G + 2 + k on the reader's own data bus, with no backpressure. The slot is freed and its credit returned once the read ends.
 
 Payload word k of a slot holds frame bits 64 + 512k upward, so link receive can emit word k with frame beat k + 1 and write while the final decoder pass is still running.
+
+Status for the registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below hand the register block their status from registers, or from a few gates on registers. The register block samples a status word in the first access cycle of a read, so a value that is one cycle behind its event is still within the rule the specification gives for status reads. ``tro_path`` passes the slice's ports up under the same names, and ``tro_top`` joins them to ``tro_csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - Meaning and timing
+   * - ``tro_rx_adapter``
+     - ``deskew_error``, ``lock_lost``
+     - One-cycle pulses, counted in ``RX_CNT`` as ``DESKEW_ERROR`` and ``LOCK_LOSS``.
+   * - ``tro_esc_queue``
+     - ``occupancy``
+     - Entries that hold a block, 0 to 4, from the cycle after the copy's grant to the cycle of the last load beat.
+   * - ``tro_esc_queue``
+     - ``stat_refuse_count``
+     - Requests refused in the previous cycle, 0 to 8, counted in ``ESC_REFUSED``.
+   * - ``tro_soft_decoder``
+     - ``status_busy``
+     - High from the cycle of load beat 0 to the cycle of the last unload beat. ``busy``, which gates the decoder's clock, rises a cycle later.
+   * - ``tro_soft_decoder``
+     - ``m_out_half_iterations``
+     - Half-iterations of the last block finished, held until the next one finishes. A block whose syndromes are all zero on arrival shows 0.
+   * - ``tro_link_rx``
+     - ``pending_count``
+     - Blocks of the path in the escalation queue or a soft decoder, saturating at 7.
+   * - ``tro_switch_sched``
+     - ``flow_backlog``
+     - Flits released to output bundle b and VC v and not yet granted, in field 2b + v. It rises the cycle after the release, falls the cycle after the grant and is zeroed with the bundle's queues.
+   * - ``tro_replay_buffer``
+     - ``stat_data_used``, ``stat_psn_open``
+     - Data entries in use and open PSN entries (``stat_open`` of ``tro_rb_window``), each one cycle behind the entry bits.
+
+Register block
+~~~~~~~~~~~~~~
+
+``tro_csr`` joins the modules below. The front end captures a transfer at the edge that ends its setup phase, with the address already decoded into one select per register group. In the first access cycle every group answers from registers (``read_mapped``, ``read_value`` and ``write_refused``), and the front end registers the answer. In the second it drives ``PREADY`` with ``PRDATA`` and ``PSLVERR``, and ``commit`` writes an accepted value at the edge that ends it. A counter write is decoded in the first access cycle and registered, so the counter adds the step of the second cycle to the written value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``tro_csr_apb``
+     - APB front end: transfer start, group decode, the wait state, the response and ``commit``.
+   * - ``tro_csr_config``
+     - Path placement, leader ends, route table, reservations and the health and power settings with their refusal rules, and every ``cfg_*`` output.
+   * - ``tro_csr_counters``
+     - Path, bundle and receive adapter counters, ``ESC_REFUSED``, and the interrupt registers with ``irq``.
+   * - ``tro_csr_counter``
+     - One saturating 32-bit counter.
+   * - ``tro_csr_read``
+     - Identification and status words, and the read multiplexer that merges them with the answers of the other two groups.
+
+The group numbers, word bases and spans of the map are in ``rtl/tro_csr_map.vh``.

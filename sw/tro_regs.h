@@ -50,6 +50,18 @@
 #define TRO_IRQ_SATURATED               (1u << 7)
 #define TRO_IRQ_ALL                     0x000000FFu
 
+/* Escalation queue and soft decoders, d = decoder 0..1 */
+#define TRO_REG_ESC_STATUS              0x020u
+#define TRO_REG_ESC_REFUSED             0x024u
+#define TRO_REG_SOFT_STATUS(d)          (0x028u + 4u * (unsigned)(d))
+
+#define TRO_ESC_STATUS_OCCUPANCY_SHIFT          0u
+#define TRO_ESC_STATUS_OCCUPANCY_MASK           0x00000007u
+#define TRO_SOFT_STATUS_BUSY_SHIFT              0u
+#define TRO_SOFT_STATUS_BUSY_MASK               0x00000001u
+#define TRO_SOFT_STATUS_HALF_ITERATIONS_SHIFT   4u
+#define TRO_SOFT_STATUS_HALF_ITERATIONS_MASK    0x000000F0u
+
 /* Path configuration and status, p = 0..7 */
 #define TRO_REG_PATH_CFG(p)             (0x040u + 4u * (unsigned)(p))
 #define TRO_REG_PATH_STATUS(p)          (0x060u + 4u * (unsigned)(p))
@@ -183,6 +195,7 @@
 #define TRO_REG_POWER_TIMEOUT           0x12Cu
 #define TRO_REG_WAKE_TIMEOUT            0x130u
 #define TRO_REG_RESTART_HOLDOFF         0x134u
+#define TRO_REG_SILENCE_LIMIT           0x138u
 
 #define TRO_REPLAY_TIMEOUT_CYCLES_SHIFT   0u
 #define TRO_REPLAY_TIMEOUT_CYCLES_MASK    0x0000FFFFu
@@ -194,6 +207,8 @@
 #define TRO_WAKE_TIMEOUT_CYCLES_MASK      0x000FFFFFu
 #define TRO_RESTART_HOLDOFF_CYCLES_SHIFT  0u
 #define TRO_RESTART_HOLDOFF_CYCLES_MASK   0x000FFFFFu
+#define TRO_SILENCE_LIMIT_CYCLES_SHIFT    0u
+#define TRO_SILENCE_LIMIT_CYCLES_MASK     0x000003FFu
 
 /* Reset values */
 #define TRO_RESET_VERSION               0x00000100u
@@ -215,6 +230,7 @@
 #define TRO_RESET_POWER_TIMEOUT         0x00002000u
 #define TRO_RESET_WAKE_TIMEOUT          0x00008000u
 #define TRO_RESET_RESTART_HOLDOFF       0x00000400u
+#define TRO_RESET_SILENCE_LIMIT         0x00000200u
 
 /* Path counters, p = 0..7, i = TRO_PATH_CNT_* */
 #define TRO_REG_PATH_CNT(p, i) \
@@ -247,6 +263,31 @@
 #define TRO_BUNDLE_CNT_TIMEOUT_DISCARD  3u
 #define TRO_BUNDLE_CNT_INIT_DISCARD     4u
 #define TRO_BUNDLE_CNT_COUNT            5u
+
+/* Pending blocks and replay occupancy, p = 0..7 */
+#define TRO_REG_PATH_QUEUE(p)           (0x500u + 4u * (unsigned)(p))
+
+#define TRO_PATH_QUEUE_PENDING_SHIFT        0u
+#define TRO_PATH_QUEUE_PENDING_MASK         0x00000007u
+#define TRO_PATH_QUEUE_REPLAY_DATA_SHIFT    8u
+#define TRO_PATH_QUEUE_REPLAY_DATA_MASK     0x00003F00u
+#define TRO_PATH_QUEUE_REPLAY_PSN_SHIFT     16u
+#define TRO_PATH_QUEUE_REPLAY_PSN_MASK      0x007F0000u
+
+/* Switch backlog, b = output bundle 0..3, v = VC */
+#define TRO_REG_BACKLOG(b, v) \
+    (0x540u + 8u * (unsigned)(b) + 4u * (unsigned)(v))
+
+#define TRO_BACKLOG_FLITS_SHIFT         0u
+#define TRO_BACKLOG_FLITS_MASK          0x000003FFu
+
+/* Receive adapter counters, p = 0..7, i = TRO_RX_CNT_* */
+#define TRO_REG_RX_CNT(p, i) \
+    (0x580u + 8u * (unsigned)(p) + 4u * (unsigned)(i))
+
+#define TRO_RX_CNT_DESKEW_ERROR         0u
+#define TRO_RX_CNT_LOCK_LOSS            1u
+#define TRO_RX_CNT_COUNT                2u
 
 #define TRO_COUNTER_MAX                 0xFFFFFFFFu
 

@@ -9,10 +9,13 @@ ROOT = Path(__file__).resolve().parents[3]
 SPEC = ROOT / "doc" / "interface.rst"
 HEADER = ROOT / "sw" / "tro_regs.h"
 
-# Index ranges of the map: p path, n node, b bundle, v VC, i counter
-RANGES = {"p": range(8), "n": range(16), "b": range(4), "v": range(2)}
+# Index ranges of the map: p path, n node, b bundle, v VC, d soft decoder,
+# i counter
+RANGES = {"p": range(8), "n": range(16), "b": range(4), "v": range(2), "d": range(2)}
 PATH_COUNTERS = 15
 BUNDLE_COUNTERS = 5
+RX_COUNTERS = 2
+COUNTER_ARRAYS = {"PATH_CNT": PATH_COUNTERS, "BUNDLE_CNT": BUNDLE_COUNTERS, "RX_CNT": RX_COUNTERS}
 
 
 def spec_tables():
@@ -93,12 +96,12 @@ def register_map(tables):
 
 def address_of(formula, **index):
     """0x0C0 + 8b + 4v and the like, evaluated for one index set."""
-    expression = re.sub(r"(0x[0-9A-Fa-f]+|\d+)([pnbvi])", r"\1*\2", formula)
+    expression = re.sub(r"(0x[0-9A-Fa-f]+|\d+)([pnbvdi])", r"\1*\2", formula)
     return eval(expression, {}, index)  # noqa: S307
 
 
 def index_sets(formula):
-    names = [n for n in "pnbv" if re.search(r"\d" + n, formula)]
+    names = [n for n in "pnbvd" if re.search(r"\d" + n, formula)]
     sets = [{}]
     for name in names:
         sets = [dict(s, **{name: k}) for s in sets for k in RANGES[name]]
@@ -111,8 +114,8 @@ def test_every_register_address(tables, macros):
     for row in register_map(tables):
         formula, name = row[0], bare(row[1])
         macro = "TRO_REG_" + name
-        if name in ("PATH_CNT", "BUNDLE_CNT"):
-            count = PATH_COUNTERS if name == "PATH_CNT" else BUNDLE_COUNTERS
+        if name in COUNTER_ARRAYS:
+            count = COUNTER_ARRAYS[name]
             for index in index_sets(formula.replace("4i", "")):
                 for i in range(count):
                     expected = address_of(formula, i=i, **index)
@@ -132,7 +135,7 @@ def test_every_register_address(tables, macros):
             got = call(functions, macro, **dict(zip(argument_names, index.values())))
             assert got == address_of(formula, **index), f"{macro}{tuple(index.values())}"
             checked += 1
-    assert checked > 200
+    assert checked > 230
 
 
 def test_reset_values(tables, macros):
@@ -150,11 +153,12 @@ def test_reset_values(tables, macros):
 def field_rows(tables):
     rows = []
     for title in ("Identification and sizes", "Configuration", "Health and power settings", "Status"):
-        (table,) = tables[title]
-        header = table[0]
-        assert header[:3] == ["Register", "Field", "Bits"], title
-        for row in table[1:]:
-            rows.append((bare(row[0]), row[1].replace("`", ""), row[2], row[3] if header[3] == "Reset" else None))
+        field_tables = [table for table in tables[title] if table[0][:3] == ["Register", "Field", "Bits"]]
+        assert field_tables, title
+        for table in field_tables:
+            header = table[0]
+            for row in table[1:]:
+                rows.append((bare(row[0]), row[1].replace("`", ""), row[2], row[3] if header[3] == "Reset" else None))
     return rows
 
 
@@ -172,7 +176,7 @@ def test_field_shifts_and_masks(tables, macros):
         assert values.get(prefix + "_SHIFT") == low, prefix + "_SHIFT"
         assert values.get(prefix + "_MASK") == mask, prefix + "_MASK"
         checked += 1
-    assert checked > 40
+    assert checked > 45
 
 
 def test_field_resets_match_register_resets(tables):
@@ -209,13 +213,18 @@ def test_counter_indices(tables, macros):
     values, _ = macros
     path = numbered(tables, "Counters", ["i", "Path counter"])
     bundle = numbered(tables, "Counters", ["i", "Bundle counter"])
+    receive = numbered(tables, "Counters", ["i", "Receive adapter counter"])
     assert len(path) == PATH_COUNTERS and len(bundle) == BUNDLE_COUNTERS
+    assert len(receive) == RX_COUNTERS
     for index, name in path:
         assert values["TRO_PATH_CNT_" + name] == index, name
     for index, name in bundle:
         assert values["TRO_BUNDLE_CNT_" + name] == index, name
+    for index, name in receive:
+        assert values["TRO_RX_CNT_" + name] == index, name
     assert values["TRO_PATH_CNT_COUNT"] == PATH_COUNTERS
     assert values["TRO_BUNDLE_CNT_COUNT"] == BUNDLE_COUNTERS
+    assert values["TRO_RX_CNT_COUNT"] == RX_COUNTERS
     assert values["TRO_COUNTER_MAX"] == 0xFFFFFFFF
 
 
