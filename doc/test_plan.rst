@@ -43,8 +43,8 @@ planned, and its status changes as the tests land.
      - RAM wrappers, FIFO, arbiter, CRC-32 step, flit check, clock gate
    * - Register bench (``csr``)
      - runs
-     - Every register, refusals, interrupts, counters, resets, random start
-       state
+     - Every register, the wait state, refusals, interrupts, counters,
+       resets, random start state
    * - Reference model tests
      - runs
      - Component code against galois, CRC against zlib, frame, channel,
@@ -188,8 +188,11 @@ Unit tests
    * - Registers
      - Every register's reset value and access, unmapped and unaligned
        addresses, refused writes, write and increment in one cycle,
-       clear and set of one interrupt bit in one cycle
-     - PSLVERR on each cause, counter saturation
+       clear and set of one interrupt bit in one cycle, PREADY low in the
+       first access cycle and high in the second, status read while its
+       input changes every cycle
+     - PSLVERR on each cause, counter saturation, wait state, access in
+       the first cycle after reset
 
 Top-level tests
 ---------------
