@@ -343,12 +343,14 @@ module tro_csr_counters #(
   wire [DATA_W-1:0] esc_refused_count;
   wire esc_refused_reached;
 
+  // The refusal count takes the bundle counters' step width, which keeps the
+  // carry into the high part short
   tro_csr_counter #(
-      .STEP_W(SMALL_STEP_W)
+      .STEP_W(AMOUNT_W)
   ) u_esc_refused (
       .clk        (clk),
       .rst_n      (rst_n),
-      .step       (ev_esc_refused),
+      .step       ({{(AMOUNT_W - SMALL_STEP_W) {1'b0}}, ev_esc_refused}),
       .write      (esc_write_reg),
       .write_value(access_data),
       .count      (esc_refused_count),
