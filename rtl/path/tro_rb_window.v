@@ -2,9 +2,9 @@
 
 // PSN window of one path's replay buffer, with the merge of ACK records,
 // NAKs, the replay timer and path down into one update per cycle.
-// Records are offset against PSN_LOW in the first stage, rotated onto the
-// window slots in the second and applied in the third, together with the
-// timer and the delayed path down. Closures of local data entries leave as
+// Records are checked against PSN_LOW and registered in the first stage,
+// placed on the window slots in the second and applied in the third,
+// together with the timer and the delayed path down. Closures of local data entries leave as
 // per-entry, per-generation hit vectors, and closures of other paths' entries
 // stay in their slots until their ACK or mark event has gone out.
 module tro_rb_window #(
@@ -113,67 +113,114 @@ module tro_rb_window #(
   assign sent_take = s_sent_valid && !restart && !restart_d1_reg && !restart_d2_reg && !path_down &&
       !down_d2_reg;
 
-  // Stage 1: each record against PSN_LOW, as offsets from it
-  reg [SLOTS-1:0] sent_mask;
-  reg [SLOTS-1:0] rel_ack;
-  reg [SLOTS-1:0] rel_nak;
-  reg             rel_any;
+  // Stage 1: each record checked against PSN_LOW and registered as it is,
+  // with its masked map and the slot of its base. Nothing wide follows the
+  // record ports, which arrive late.
+  reg [PATHS-1:0] rec_take;
+  reg [PATHS-1:0] rec_nak;
+  reg [PATHS-1:0] rec_full;
+  reg [PATHS*SLOTS-1:0] rec_map;
+  reg [PATHS*SLOT_W-1:0] rec_slot;
+  reg [PSN_W-1:0] record_base;
   reg [PSN_W-1:0] base_offset;
-  reg [SLOTS-1:0] base_below;
-  reg [SLOTS-1:0] map_carried;
   reg [REC_W-1:0] record;
 
   always @* begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      sent_mask[s] = (s < next_offset);
-    end
-    rel_ack = {SLOTS{1'b0}};
-    rel_nak = {SLOTS{1'b0}};
-    rel_any = 1'b0;
+    rec_take = {PATHS{1'b0}};
+    rec_nak = {PATHS{1'b0}};
+    rec_full = {PATHS{1'b0}};
+    rec_map = {(PATHS * SLOTS) {1'b0}};
+    rec_slot = {(PATHS * SLOT_W) {1'b0}};
+    record_base = {PSN_W{1'b0}};
     base_offset = {PSN_W{1'b0}};
-    base_below = {SLOTS{1'b0}};
-    map_carried = {SLOTS{1'b0}};
     record = {REC_W{1'b0}};
     // Records of the first restart cycle are still taken, because they merge
     // with path down in one update
     for (i = 0; i < PATHS; i = i + 1) begin
       record = s_ack_rec[i*REC_W+:REC_W];
-      base_offset = record[`TRO_REC_BASE] - psn_low_reg;
-      if (s_ack_valid[i] && !restart_d1_reg && (record[`TRO_REC_EPOCH] == tx_epoch) &&
-          (base_offset <= next_offset)) begin
-        for (s = 0; s < SLOTS; s = s + 1) begin
-          base_below[s] = (s < base_offset);
-        end
-        map_carried = (record[`TRO_REC_MAP] & record[`TRO_REC_MASK]) << base_offset;
-        rel_ack = rel_ack | ((base_below | map_carried) & sent_mask);
-        if (record[`TRO_REC_NAK] && (base_offset < next_offset)) begin
-          rel_nak[base_offset[SLOT_W-1:0]] = 1'b1;
-        end
-        rel_any = 1'b1;
-      end
+      record_base = record[`TRO_REC_BASE];
+      base_offset = record_base - psn_low_reg;
+      rec_take[i] = s_ack_valid[i] && !restart_d1_reg && (record[`TRO_REC_EPOCH] == tx_epoch) &&
+          (base_offset <= next_offset);
+      rec_nak[i] = record[`TRO_REC_NAK] && (base_offset < next_offset);
+      rec_full[i] = base_offset[SLOT_W];
+      rec_map[i*SLOTS+:SLOTS] = record[`TRO_REC_MAP] & record[`TRO_REC_MASK];
+      rec_slot[i*SLOT_W+:SLOT_W] = record_base[SLOT_W-1:0];
     end
   end
 
-  reg             s1_valid_reg;
-  reg [SLOTS-1:0] s1_ack_reg;
-  reg [SLOTS-1:0] s1_nak_reg;
-  reg [PSN_W-1:0] s1_low_reg;
+  reg                    s1_valid_reg;
+  reg [       PATHS-1:0] s1_take_reg;
+  reg [       PATHS-1:0] s1_nak_reg;
+  reg [       PATHS-1:0] s1_full_reg;
+  reg [ PATHS*SLOTS-1:0] s1_map_reg;
+  reg [PATHS*SLOT_W-1:0] s1_base_reg;
+  reg [       PSN_W-1:0] s1_low_reg;
+  reg [       PSN_W-1:0] s1_next_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
+      s1_take_reg  <= {PATHS{1'b0}};
     end else begin
-      s1_valid_reg <= rel_any;
+      s1_valid_reg <= |rec_take;
+      s1_take_reg  <= rec_take;
     end
   end
 
   always @(posedge clk) begin
-    s1_ack_reg <= rel_ack;
-    s1_nak_reg <= rel_nak;
+    s1_map_reg <= rec_map;
+    s1_base_reg <= rec_slot;
+    s1_nak_reg <= rec_nak;
+    s1_full_reg <= rec_full;
     s1_low_reg <= psn_low_reg;
+    s1_next_offset_reg <= next_offset;
   end
 
-  // Stage 2: offsets rotated onto the slots
+  // Stage 2: records placed on the window slots. The map is rotated by the
+  // record's own base, and the slots below the base are the range that
+  // starts at PSN_LOW. Map bits carried past the window wrap into that
+  // range, which the base closes anyway.
+  wire [SLOT_W-1:0] s1_low_slot = s1_low_reg[SLOT_W-1:0];
+  reg  [ SLOTS-1:0] sent_mask;
+  reg  [ SLOTS-1:0] low_above;
+  reg  [ SLOTS-1:0] rel_ack;
+  reg  [ SLOTS-1:0] rel_nak;
+  reg  [SLOT_W-1:0] base_slot;
+  reg  [ SLOTS-1:0] base_below;
+  reg  [ SLOTS-1:0] map_carried;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      low_above[s] = (s[SLOT_W-1:0] >= s1_low_slot);
+      sent_mask[s] = ((s[SLOT_W-1:0] - s1_low_slot) < s1_next_offset_reg[SLOT_W-1:0]) ||
+          s1_next_offset_reg[SLOT_W];
+    end
+    rel_ack = {SLOTS{1'b0}};
+    rel_nak = {SLOTS{1'b0}};
+    base_slot = {SLOT_W{1'b0}};
+    base_below = {SLOTS{1'b0}};
+    map_carried = {SLOTS{1'b0}};
+    for (i = 0; i < PATHS; i = i + 1) begin
+      base_slot = s1_base_reg[i*SLOT_W+:SLOT_W];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (base_slot == s1_low_slot) begin
+          base_below[s] = s1_full_reg[i];
+        end else if (base_slot > s1_low_slot) begin
+          base_below[s] = low_above[s] && (s[SLOT_W-1:0] < base_slot);
+        end else begin
+          base_below[s] = low_above[s] || (s[SLOT_W-1:0] < base_slot);
+        end
+      end
+      map_carried = rotate_up(s1_map_reg[i*SLOTS+:SLOTS], base_slot);
+      if (s1_take_reg[i]) begin
+        rel_ack = rel_ack | ((base_below | map_carried) & sent_mask);
+        if (s1_nak_reg[i]) begin
+          rel_nak[base_slot] = 1'b1;
+        end
+      end
+    end
+  end
 
   reg             s2_valid_reg;
   reg [SLOTS-1:0] s2_ack_reg;
@@ -189,8 +236,8 @@ module tro_rb_window #(
   end
 
   always @(posedge clk) begin
-    s2_ack_reg <= rotate_up(s1_ack_reg, s1_low_reg[SLOT_W-1:0]);
-    s2_nak_reg <= rotate_up(s1_nak_reg, s1_low_reg[SLOT_W-1:0]);
+    s2_ack_reg <= rel_ack;
+    s2_nak_reg <= rel_nak;
     s2_low_reg <= s1_low_reg;
   end
 

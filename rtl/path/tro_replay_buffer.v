@@ -119,15 +119,28 @@ module tro_replay_buffer #(
 
   // Free entry for the next new flit
   reg     [        ENTRY_W-1:0] free_pick;
-  reg                           free_pick_valid;
 
   always @* begin
     free_pick = {ENTRY_W{1'b0}};
-    free_pick_valid = 1'b0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (!used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0]))) begin
         free_pick = e[ENTRY_W-1:0];
-        free_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  // A free entry for room_new, also leaving out the entry of a read that
+  // starts in this cycle. The multipath scheduler sees room_new a cycle
+  // late, and the read would then hold that entry.
+  wire read_start = s_rd_req && !rd_active_reg && !rd_grant_reg;
+  reg  room_entry_valid;
+
+  always @* begin
+    room_entry_valid = 1'b0;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (!used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0])) &&
+          !(read_start && (s_rd_entry == e[ENTRY_W-1:0]))) begin
+        room_entry_valid = 1'b1;
       end
     end
   end
@@ -253,21 +266,29 @@ module tro_replay_buffer #(
   end
 
   // Free report, the entry taken by a new flit first so that its report is
-  // not lost when the descriptor is overwritten
-  reg [ENTRY_W-1:0] report_pick;
-  reg               report_pick_valid;
+  // not lost when the descriptor is overwritten. The picks are one-hot, which
+  // keeps an encode and a decode off the way from the free entry search to
+  // the descriptor read.
+  reg [ENTRIES-1:0] free_avail;
 
   always @* begin
-    report_pick = {ENTRY_W{1'b0}};
-    report_pick_valid = 1'b0;
-    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (report_reg[e]) begin
-        report_pick = e[ENTRY_W-1:0];
-        report_pick_valid = 1'b1;
-      end
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      free_avail[e] = !used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0]));
     end
-    if (sent_new && report_reg[free_pick]) begin
-      report_pick = free_pick;
+  end
+
+  wire [ENTRIES-1:0] free_hot = free_avail & (~free_avail + 1'b1);
+  wire [ENTRIES-1:0] report_first = report_reg & (~report_reg + 1'b1);
+  wire report_pick_valid = |report_reg;
+  wire [ ENTRIES-1:0] report_hot = (sent_new && (|(report_reg & free_hot))) ? free_hot : report_first;
+  reg [DESC_W-1:0] report_desc;
+
+  always @* begin
+    report_desc = {DESC_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (report_hot[e]) begin
+        report_desc = report_desc | desc_reg[e];
+      end
     end
   end
 
@@ -293,9 +314,7 @@ module tro_replay_buffer #(
     used_next   = used_reg & ~entry_free;
     marked_next = marked_reg | entry_mark;
     report_next = report_reg | entry_free;
-    if (report_pick_valid) begin
-      report_next[report_pick] = 1'b0;
-    end
+    report_next = report_next & ~report_hot;
     if (replay_taken) begin
       marked_next[req_entry_reg] = 1'b0;
     end
@@ -368,7 +387,7 @@ module tro_replay_buffer #(
 
   always @(posedge clk) begin
     if (report_pick_valid) begin
-      free_desc_reg <= desc_reg[report_pick];
+      free_desc_reg <= report_desc;
     end
   end
 
@@ -445,7 +464,7 @@ module tro_replay_buffer #(
   assign m_replay_desc = desc_reg[req_entry_reg];
   assign m_free_valid = free_valid_reg;
   assign m_free_desc = free_desc_reg;
-  assign room_new = psn_room_new && free_pick_valid && !restart && !path_down;
+  assign room_new = psn_room_new && room_entry_valid && !restart && !path_down;
   assign room_replay = psn_room_replay && !restart && !path_down;
   assign entries_free = !(|used_reg);
   assign stat_replay = replay_event_reg;
