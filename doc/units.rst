@@ -79,7 +79,7 @@ sections after it fix what each group carries and when.
    * - ``tro_switch_sched``
      - Releases from the flit store, downstream credits, freed replay entries, output room, one grant per cycle.
    * - ``tro_multipath_sched``
-     - Grants from the switch and replay requests in, descriptors and replays per path out, wake requests.
+     - Grants from the switch and replay requests in, descriptors and replays per path out, wake requests, and per path its state, health figure and bundle position for the replay choice.
    * - ``tro_path_manager``
      - Configuration, PHY power handshake, health and drain inputs, the ACK records of every link receive, path states and weights, restart and epoch control, link-state content, bundle initialization.
    * - ``tro_csr``
@@ -159,14 +159,18 @@ A marked entry raises ``m_replay_req`` with its reference and descriptor, held u
 
 A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. ``PSN_LOW`` then moves to ``next_psn``, and the PSN numbering goes on, so the partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit.
 
-``room_new`` is high when a data entry is free and at least two PSN entries are free. ``room_replay`` is high when a PSN entry is free. ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
+``room_new`` is high when a data entry is free and at least two PSN entries are free. A data entry whose read for another path is granted in that cycle does not count as free. ``room_replay`` is high when a PSN entry is free. Both are formed late in the cycle, from ``next_psn``, so the multipath scheduler registers them (below). ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
 
 Multipath scheduler and switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle and shows it to a path only in a cycle in which that path can take it: the path is usable, its ``room_new`` and ``s_desc_ready`` are high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit that holds two flits never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
+The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds up to two grants per output bundle and shows the older one to a path only in a cycle in which that path can take it: the path is usable and has room, its ``s_desc_ready`` is high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit that holds two flits never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. The room of every path is registered in the scheduler. A path has room in cycle t when ``room_new`` was high in cycle t - 1 and the path took neither a new flit nor a replay in cycle t - 1, and room for a replay likewise with ``room_replay``. The registered room has not yet seen a take of the previous cycle, so the path sits out one cycle after each take. Nothing else takes a PSN entry or a data entry. A path in restart or down is not usable, which the scheduler sees without delay, and the replay buffer leaves a data entry whose read starts out of ``room_new`` for this reason, so a path never takes more than it has room for, and the PSN entry kept for replays stays free for them. A lone path loses no throughput by this, because link transmit takes at most one flit per block time in steady state.
+
+``out_room`` is a register. It is high in cycle t when, in cycle t - 1, one of the bundle's usable paths had room and at most one of the bundle's two holding registers was full after that cycle's grant and offer. The switch may grant the bundle in cycle t, and the grant arrives in cycle t + 1. The switch never grants one bundle in two cycles in a row, because its own grant is still in its output buffer, so the grant of cycle t - 1 is already counted and every grant finds a free holding register. The bundle can still take a grant every other cycle, as before.
 
 The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores.
+
+A replay request goes to the usable path of its bundle, other than the path of its current transmission, with the lowest rank. The rank is, from the most significant part: DEGRADED (``path_state``), the health figure (``path_health``) and the distance of the path's ``path_position`` from the first position after the one that took the bundle's last replay, counted upward modulo four. The scheduler registers ``path_health`` and registers the choice as well, so the figure used is two cycles old. Before the bundle's first replay position 0 comes first. For example, with paths at positions 0, 1 and 2 of equal health and the last replay taken at position 1, a replay whose current transmission went out at position 0 goes to position 2.
 
 The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
 

@@ -10,7 +10,9 @@ module tro_multipath_sched_chk #(
     input logic                              rst_n,
     input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input logic [BUNDLES-1:0]                bundle_init,
-    input logic [PATHS*`TRO_WEIGHT_W-1:0]    path_weight,
+    input logic [PATHS*`TRO_PSTATE_W-1:0]    path_state,
+    input logic [PATHS*`TRO_HEALTH_W-1:0]    path_health,
+    input logic [PATHS*`TRO_POSITION_W-1:0]  path_position,
     input logic [PATHS-1:0]                  path_usable,
     input logic [PATHS-1:0]                  path_standby,
     input logic [PATHS-1:0]                  room_new,
@@ -40,45 +42,81 @@ module tro_multipath_sched_chk #(
 );
 
   localparam int BundleW = `TRO_BUNDLE_ID_W;
-  localparam int WeightW = `TRO_WEIGHT_W;
+  localparam int HealthW = `TRO_HEALTH_W;
+  localparam int PositionW = `TRO_POSITION_W;
+  localparam int StateW = `TRO_PSTATE_W;
 
   function automatic logic [BundleW-1:0] bundle_of(int path);
     return cfg_path_bundle[path*BundleW+:BundleW];
   endfunction
 
-  function automatic logic [WeightW-1:0] weight_of(int path);
-    return path_weight[path*WeightW+:WeightW];
-  endfunction
-
   // Inputs of the previous cycle, from which the scheduler's registered
-  // replay targets and bundle map are formed
+  // replay targets and bundle map are formed. The health figures it reads
+  // are one cycle older still.
   logic [PATHS*BundleW-1:0] cfg_q;
-  logic [PATHS*WeightW-1:0] weight_q;
   logic [PATHS-1:0] usable_q;
   logic [PATHS*`TRO_REF_W-1:0] ref_q;
   logic [PATHS*`TRO_DESC_W-1:0] desc_q;
   logic [PATHS-1:0] seen_q;
+  logic [PATHS*StateW-1:0] state_q;
+  logic [PATHS*PositionW-1:0] position_q;
+  logic [PATHS*HealthW-1:0] health_q;
+  logic [PATHS*HealthW-1:0] health_q2;
 
   always @(posedge clk) begin
     cfg_q <= cfg_path_bundle;
-    weight_q <= path_weight;
     usable_q <= path_usable;
     ref_q <= s_replay_ref;
     desc_q <= s_replay_desc;
     seen_q <= rst_n ? (s_replay_req & ~s_replay_grant) : '0;
+    state_q <= path_state;
+    position_q <= path_position;
+    health_q <= path_health;
+    health_q2 <= health_q;
   end
 
-  // Replay target of requester r by the rule, on last cycle's inputs
+  // Position of the path that took each bundle's last replay, from the
+  // replays taken at the ports, and its value of the previous cycle
+  logic [PositionW-1:0] last_position[BUNDLES];
+  logic [PositionW-1:0] last_position_q[BUNDLES];
+
+  always @(posedge clk) begin
+    last_position_q <= last_position;
+    if (!rst_n) begin
+      for (int b = 0; b < BUNDLES; b++) last_position[b] <= '1;
+    end else begin
+      for (int p = 0; p < PATHS; p++) begin
+        if (m_replay_valid[p] && m_replay_ready[p]) begin
+          last_position[bundle_of(p)] <= path_position[p*PositionW+:PositionW];
+        end
+      end
+    end
+  end
+
+  // Replay target of requester r by the rule, on last cycle's inputs: an
+  // ACTIVE path before a DEGRADED one, then the lower health figure, then the
+  // first position after the bundle's last replay
   function automatic logic [PATHS-1:0] target_q(int r);
     logic [`TRO_PATH_ID_W-1:0] original;
     logic [BundleW-1:0] bundle;
+    logic [PositionW-1:0] distance;
+    logic [1+HealthW+PositionW-1:0] rank;
+    logic [1+HealthW+PositionW-1:0] best_rank;
     int best;
     original = ref_q[r*`TRO_REF_W+:`TRO_PATH_ID_W];
     bundle = desc_q[r*`TRO_DESC_W+`TRO_DESC_W-BundleW+:BundleW];
     best = -1;
+    best_rank = '0;
     for (int p = 0; p < PATHS; p++) begin
       if (p != int'(original) && cfg_q[p*BundleW+:BundleW] == bundle && usable_q[p]) begin
-        if (best < 0 || weight_q[p*WeightW+:WeightW] > weight_q[best*WeightW+:WeightW]) best = p;
+        distance = position_q[p*PositionW+:PositionW] - last_position_q[bundle] - 1'b1;
+        rank = {
+          state_q[p*StateW+:StateW] == `TRO_PSTATE_DEGRADED, health_q2[p*HealthW+:HealthW], distance
+        };
+        if (best < 0 || rank < best_rank) begin
+          best = p;
+          best_rank = rank;
+        end
       end
     end
     if (best >= 0) return PATHS'(1) << best;
@@ -90,10 +128,12 @@ module tro_multipath_sched_chk #(
   logic [BUNDLES-1:0] room_model;
   logic replay_rule_ok;
 
-  // Held grant per bundle, from the transfers at the ports
-  logic [BUNDLES-1:0] held;
-  logic [`TRO_DESC_W-1:0] held_desc[BUNDLES];
+  // Held grants per bundle, up to two, from the transfers at the ports
+  logic [1:0] held[BUNDLES];
+  logic [1:0] held_next[BUNDLES];
+  logic [`TRO_DESC_W-1:0] held_desc[BUNDLES][2];
   logic [BUNDLES-1:0] taken_now;
+  logic [BUNDLES-1:0] grant_now;
   logic [BundleW-1:0] grant_bundle;
   logic [BundleW-1:0] offer_bundle;
   assign grant_bundle = s_grant_desc[`TRO_DESC_BUNDLE];
@@ -101,20 +141,22 @@ module tro_multipath_sched_chk #(
 
   always_comb begin
     taken_now = '0;
+    grant_now = '0;
     if ((m_desc_valid & m_desc_ready) != '0) taken_now[offer_bundle] = 1'b1;
+    if (s_grant_valid && s_grant_ready && !bundle_init[grant_bundle]) grant_now[grant_bundle] = 1'b1;
+    for (int b = 0; b < BUNDLES; b++) begin
+      held_next[b] = bundle_init[b] ? 2'd0 : held[b] - 2'(taken_now[b]) + 2'(grant_now[b]);
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held <= '0;
+      for (int b = 0; b < BUNDLES; b++) held[b] <= '0;
     end else begin
       for (int b = 0; b < BUNDLES; b++) begin
-        if (s_grant_valid && s_grant_ready && grant_bundle == b[BundleW-1:0] && !bundle_init[b]) begin
-          held[b] <= 1'b1;
-          held_desc[b] <= s_grant_desc;
-        end else if (taken_now[b] || bundle_init[b]) begin
-          held[b] <= 1'b0;
-        end
+        held[b] <= held_next[b];
+        if (taken_now[b]) held_desc[b][0] <= held_desc[b][1];
+        if (grant_now[b]) held_desc[b][held[b]-2'(taken_now[b])] <= s_grant_desc;
       end
     end
   end
@@ -134,12 +176,32 @@ module tro_multipath_sched_chk #(
     end
   end
 
+  // Room seen by the scheduler: the room of the previous cycle, less the
+  // paths that took a flit or a replay then. out_room is this, for bundles
+  // with a free holding register after the cycle, one cycle late.
+  logic [PATHS-1:0] room_q;
+  logic [PATHS-1:0] taken_q;
+  logic [BUNDLES-1:0] out_room_expected;
+
   always_comb begin
     for (int b = 0; b < BUNDLES; b++) begin
       room_model[b] = 1'b0;
       for (int p = 0; p < PATHS; p++) begin
-        if (cfg_q[p*BundleW+:BundleW] == b[BundleW-1:0] && path_usable[p] && room_new[p]) room_model[b] = 1'b1;
+        if (cfg_q[p*BundleW+:BundleW] == b[BundleW-1:0] && path_usable[p] && room_q[p] && !taken_q[p])
+          room_model[b] = 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_q <= '0;
+      taken_q <= '0;
+      out_room_expected <= '0;
+    end else begin
+      room_q <= room_new;
+      taken_q <= (m_desc_valid & m_desc_ready) | (m_replay_valid & m_replay_ready);
+      for (int b = 0; b < BUNDLES; b++) out_room_expected[b] <= room_model[b] && held_next[b] != 2'd2;
     end
   end
 
@@ -170,20 +232,20 @@ module tro_multipath_sched_chk #(
   else $error("tro_multipath_sched: grant withdrawn by the switch");
 
   a_room :
-  assert property (@(posedge clk) rst_n |-> out_room == (room_model & (~held | taken_now | bundle_init)))
-  else $error("tro_multipath_sched: out_room %b, room %b, held %b", out_room, room_model, held);
+  assert property (@(posedge clk) rst_n |-> out_room == out_room_expected)
+  else $error("tro_multipath_sched: out_room %b, expected %b", out_room, out_room_expected);
 
-  // The switch sends a grant only where out_room was high, so every grant
-  // finds its holding register free
+  // The switch grants only where out_room was high and never one bundle in
+  // two cycles in a row, so every grant finds a free holding register
   a_grant_free :
-  assert property (@(posedge clk) rst_n && s_grant_valid |-> !held[grant_bundle] || taken_now[grant_bundle]
-      || bundle_init[grant_bundle])
-  else $error("tro_multipath_sched: grant for bundle %0d with its holding register full", grant_bundle);
+  assert property (@(posedge clk) rst_n && s_grant_valid |-> held[grant_bundle] != 2'd2
+      || taken_now[grant_bundle] || bundle_init[grant_bundle])
+  else $error("tro_multipath_sched: grant for bundle %0d with both holding registers full", grant_bundle);
 
   a_desc_from_hold :
-  assert property (@(posedge clk) rst_n && m_desc_valid != '0 |-> held[offer_bundle]
-      && m_desc == held_desc[offer_bundle] && !bundle_init[offer_bundle])
-  else $error("tro_multipath_sched: offer of bundle %0d is not its held grant", offer_bundle);
+  assert property (@(posedge clk) rst_n && m_desc_valid != '0 |-> held[offer_bundle] != 2'd0
+      && m_desc == held_desc[offer_bundle][0] && !bundle_init[offer_bundle])
+  else $error("tro_multipath_sched: offer of bundle %0d is not its oldest held grant", offer_bundle);
 
   a_replay_first :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & (replay_block_model | m_replay_valid)) == '0)
@@ -195,9 +257,15 @@ module tro_multipath_sched_chk #(
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & ~m_desc_ready) == '0)
   else $error("tro_multipath_sched: new flit offered to path %b that cannot take it", m_desc_valid);
 
+  // The room is registered, so these two show that the takes counted
+  // against it keep every path within its room
   a_desc_room :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & ~room_new) == '0)
   else $error("tro_multipath_sched: new flit offered to a path without room");
+
+  a_replay_room :
+  assert property (@(posedge clk) rst_n |-> (m_replay_valid & m_replay_ready & ~room_replay) == '0)
+  else $error("tro_multipath_sched: replay taken by a path without room for it");
 
   a_replay_rule :
   assert property (@(posedge clk) rst_n |-> replay_rule_ok)
@@ -252,7 +320,9 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .rst_n          (rst_n),
     .cfg_path_bundle(cfg_path_bundle),
     .bundle_init    (bundle_init),
-    .path_weight    (path_weight),
+    .path_state     (path_state),
+    .path_health    (path_health),
+    .path_position  (path_position),
     .path_usable    (path_usable),
     .path_standby   (path_standby),
     .room_new       (room_new),

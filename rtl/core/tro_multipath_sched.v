@@ -7,7 +7,9 @@
 // grants share one offer bus in round robin. Replay requests of marked data
 // entries are offered, one at a time, to the healthiest usable path of the
 // bundle other than the original, to the original when no other is usable,
-// and wake a standby path when it is the only alternate.
+// and wake a standby path when it is the only alternate. The room of each
+// path and of each output bundle is registered, and every take is counted
+// against the registered room until the room has seen it.
 module tro_multipath_sched #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -18,12 +20,15 @@ module tro_multipath_sched #(
     input wire [               BUNDLES-1:0] bundle_init,
 
     // Path state from the path manager and the paths
-    input  wire [PATHS*`TRO_WEIGHT_W-1:0] path_weight,
-    input  wire [              PATHS-1:0] path_usable,
-    input  wire [              PATHS-1:0] path_standby,
-    input  wire [              PATHS-1:0] room_new,
-    input  wire [              PATHS-1:0] room_replay,
-    output wire [            BUNDLES-1:0] out_room,
+    input  wire [  PATHS*`TRO_WEIGHT_W-1:0] path_weight,
+    input  wire [  PATHS*`TRO_PSTATE_W-1:0] path_state,
+    input  wire [  PATHS*`TRO_HEALTH_W-1:0] path_health,
+    input  wire [PATHS*`TRO_POSITION_W-1:0] path_position,
+    input  wire [                PATHS-1:0] path_usable,
+    input  wire [                PATHS-1:0] path_standby,
+    input  wire [                PATHS-1:0] room_new,
+    input  wire [                PATHS-1:0] room_replay,
+    output wire [              BUNDLES-1:0] out_room,
 
     // New flits from the switch
     input  wire                   s_grant_valid,
@@ -54,6 +59,13 @@ module tro_multipath_sched #(
   localparam WEIGHT_W = `TRO_WEIGHT_W;
   localparam DESC_W = `TRO_DESC_W;
   localparam REF_W = `TRO_REF_W;
+  localparam HEALTH_W = `TRO_HEALTH_W;
+  localparam POSITION_W = `TRO_POSITION_W;
+  localparam PSTATE_W = `TRO_PSTATE_W;
+  localparam RANK_W = 1 + HEALTH_W + POSITION_W;
+
+  // Before the first replay position 0 of a bundle comes first
+  localparam [POSITION_W-1:0] LAST_POSITION_RESET = {POSITION_W{1'b1}};
 
   // Round-robin state, signed, wide enough for eight paths of weight 31
   localparam SCORE_W = 11;
@@ -114,21 +126,52 @@ module tro_multipath_sched #(
     end
   end
 
-  // Replay target of each requester
-  reg [PATHS*PATHS-1:0] weight_beats;
+  // Health figures, registered here so that the replay choice starts from
+  // registers. A choice may therefore use a figure two cycles old.
+  reg [HEALTH_W-1:0] health_reg[0:PATHS-1];
 
-  always @* begin : weight_order
+  always @(posedge clk) begin : health_sample
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      health_reg[p] <= path_health[p*HEALTH_W+:HEALTH_W];
+    end
+  end
+
+  // Position of the path that took each bundle's last replay
+  reg [POSITION_W-1:0] last_position_reg[0:BUNDLES-1];
+
+  // Replay rank of every path: DEGRADED after ACTIVE, then the health
+  // figure, then the round-robin distance from the bundle's last replay
+  reg [RANK_W-1:0] rank[0:PATHS-1];
+
+  always @* begin : replay_rank
+    integer                  p;
+    reg     [POSITION_W-1:0] position;
+    reg                      degraded;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      position = path_position[p*POSITION_W+:POSITION_W];
+      degraded = (path_state[p*PSTATE_W+:PSTATE_W] == `TRO_PSTATE_DEGRADED);
+      rank[p]  = {degraded, health_reg[p], position - last_position_reg[path_bundle[p]] - 1'b1};
+    end
+  end
+
+  // Lower rank wins, ties of a misconfigured bundle to the lower path
+  reg [PATHS*PATHS-1:0] rank_beats;
+
+  always @* begin : rank_order
     integer p;
     integer other;
 
     for (p = 0; p < PATHS; p = p + 1) begin
       for (other = 0; other < PATHS; other = other + 1) begin
         if (other == p) begin
-          weight_beats[p*PATHS+other] = 1'b1;
-        end else if (weight[p] == weight[other]) begin
-          weight_beats[p*PATHS+other] = (p < other);
+          rank_beats[p*PATHS+other] = 1'b1;
+        end else if (rank[p] == rank[other]) begin
+          rank_beats[p*PATHS+other] = (p < other);
         end else begin
-          weight_beats[p*PATHS+other] = (weight[p] > weight[other]);
+          rank_beats[p*PATHS+other] = (rank[p] < rank[other]);
         end
       end
     end
@@ -160,11 +203,11 @@ module tro_multipath_sched #(
         parked[p] = same[p] && path_standby[p] && (original != p[PATH_W-1:0]);
       end
 
-      // Highest weight, ties to the lower path
+      // Lowest rank
       for (p = 0; p < PATHS; p = p + 1) begin
         best[p] = alternate[p];
         for (other = 0; other < PATHS; other = other + 1) begin
-          if (alternate[other] && !weight_beats[p*PATHS+other]) begin
+          if (alternate[other] && !rank_beats[p*PATHS+other]) begin
             best[p] = 1'b0;
           end
         end
@@ -180,6 +223,27 @@ module tro_multipath_sched #(
       end
     end
   end
+
+  // Room of every path, registered because the replay buffer forms it late.
+  // The registered room has not yet seen a take of the last cycle, so a path
+  // that took a flit or a replay then is held off for one cycle.
+  reg [PATHS-1:0] room_new_reg;
+  reg [PATHS-1:0] room_replay_reg;
+  reg [PATHS-1:0] taken_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_new_reg <= {PATHS{1'b0}};
+      room_replay_reg <= {PATHS{1'b0}};
+      taken_reg <= {PATHS{1'b0}};
+    end else begin
+      room_new_reg <= room_new;
+      room_replay_reg <= room_replay;
+      taken_reg <= (m_desc_valid & m_desc_ready) | (m_replay_valid & m_replay_ready);
+    end
+  end
+
+  wire [PATHS-1:0] replay_room = room_replay_reg & ~taken_reg;
 
   // Targets are registered, which keeps the choice off the new-flit offer.
   // A request is loaded from its second cycle on, once its target is known.
@@ -202,7 +266,7 @@ module tro_multipath_sched #(
 
     for (r = 0; r < PATHS; r = r + 1) begin
       replay_ready[r] = s_replay_req[r] && replay_seen_reg[r]
-                && (|(replay_target[r*PATHS+:PATHS] & room_replay & path_usable));
+                && (|(replay_target[r*PATHS+:PATHS] & replay_room & path_usable));
     end
   end
 
@@ -378,7 +442,7 @@ module tro_multipath_sched #(
   // due, every path of the round may take the grant to keep the bundle
   // going. A due path that waits for a replay still holds the others back,
   // because its replay goes ahead at the next free payload buffer.
-  wire [PATHS-1:0] path_room = path_usable & room_new;
+  wire [PATHS-1:0] path_room = path_usable & room_new_reg & ~taken_reg;
   wire [PATHS-1:0] path_turn = path_room & ~replay_block;
   reg  [PATHS-1:0] path_may;
 
@@ -403,9 +467,12 @@ module tro_multipath_sched #(
     end
   end
 
-  // One held grant per output bundle. Its path is picked when it is offered.
+  // Two held grants per output bundle, the head offered and a spare behind
+  // it. The path is picked when the head is offered.
   reg [BUNDLES-1:0] hold_valid_reg;
-  reg [ DESC_W-1:0] hold_desc_reg  [0:BUNDLES-1];
+  reg [DESC_W-1:0] hold_desc_reg[0:BUNDLES-1];
+  reg [BUNDLES-1:0] spare_valid_reg;
+  reg [DESC_W-1:0] spare_desc_reg[0:BUNDLES-1];
 
   // Round-robin priority of the shared offer bus
   reg [BUNDLES-1:0] offer_mask_reg;
@@ -442,8 +509,9 @@ module tro_multipath_sched #(
     end
   end
 
-  // The switch grants a bundle only while out_room is high, so every grant
-  // finds its holding register free and ready need not look at it
+  // The switch grants a bundle only while out_room is high and never in two
+  // cycles in a row, so every grant finds a free holding register and ready
+  // need not look at it
   wire [BUNDLE_W-1:0] grant_bundle = desc_bundle(s_grant_desc);
 
   assign s_grant_ready = rst_n && run_reg;
@@ -534,9 +602,44 @@ module tro_multipath_sched #(
 
   wire               offer_taken = |(m_desc_valid & m_desc_ready);
   wire [BUNDLES-1:0] hold_go = offer_select & {BUNDLES{offer_taken}};
-  wire [BUNDLES-1:0] hold_free = ~hold_valid_reg | hold_go | bundle_init;
 
-  assign out_room = bundle_room & hold_free;
+  // Holding registers after this cycle
+  reg  [BUNDLES-1:0] hold_valid_next;
+  reg  [BUNDLES-1:0] spare_valid_next;
+
+  always @* begin : hold_next
+    integer b;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      if (bundle_init[b]) begin
+        hold_valid_next[b]  = 1'b0;
+        spare_valid_next[b] = 1'b0;
+      end else if (hold_go[b]) begin
+        hold_valid_next[b]  = spare_valid_reg[b] || hold_write[b];
+        spare_valid_next[b] = spare_valid_reg[b] && hold_write[b];
+      end else begin
+        hold_valid_next[b]  = hold_valid_reg[b] || hold_write[b];
+        spare_valid_next[b] = spare_valid_reg[b] || (hold_valid_reg[b] && hold_write[b]);
+      end
+    end
+  end
+
+  // Room per output bundle, registered for the switch. The switch may grant
+  // in the cycle it sees the room, and that grant reaches us a cycle later.
+  // Its previous grant for the bundle is already counted here, because the
+  // switch never grants one bundle in two cycles in a row, so one free
+  // holding register after this cycle is enough.
+  reg [BUNDLES-1:0] out_room_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_room_reg <= {BUNDLES{1'b0}};
+    end else begin
+      out_room_reg <= bundle_room & ~(hold_valid_next & spare_valid_next);
+    end
+  end
+
+  assign out_room = out_room_reg;
 
   // Scores of the bundle move when its grant is taken
   reg [PATHS-1:0] score_move;
@@ -566,14 +669,40 @@ module tro_multipath_sched #(
 
     for (b = 0; b < BUNDLES; b = b + 1) begin
       if (!rst_n) begin
-        hold_valid_reg[b] <= 1'b0;
-      end else if (hold_write[b]) begin
-        hold_valid_reg[b] <= 1'b1;
-      end else if (hold_go[b] || bundle_init[b]) begin
-        hold_valid_reg[b] <= 1'b0;
+        hold_valid_reg[b]  <= 1'b0;
+        spare_valid_reg[b] <= 1'b0;
+      end else begin
+        hold_valid_reg[b]  <= hold_valid_next[b];
+        spare_valid_reg[b] <= spare_valid_next[b];
+      end
+
+      // A grant goes to the head when the head is free or leaves with no
+      // spare behind it, and to the spare otherwise
+      if (hold_go[b] && spare_valid_reg[b]) begin
+        hold_desc_reg[b] <= spare_desc_reg[b];
+      end else if (hold_write[b] && (hold_go[b] || !hold_valid_reg[b])) begin
+        hold_desc_reg[b] <= s_grant_desc;
       end
       if (hold_write[b]) begin
-        hold_desc_reg[b] <= s_grant_desc;
+        spare_desc_reg[b] <= s_grant_desc;
+      end
+    end
+  end
+
+  // Last replay of every bundle, for the round robin among tied paths
+  always @(posedge clk) begin : last_replay
+    integer b;
+    integer p;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      if (!rst_n) begin
+        last_position_reg[b] <= LAST_POSITION_RESET;
+      end else begin
+        for (p = 0; p < PATHS; p = p + 1) begin
+          if (m_replay_valid[p] && m_replay_ready[p] && (path_bundle[p] == b[BUNDLE_W-1:0])) begin
+            last_position_reg[b] <= path_position[p*POSITION_W+:POSITION_W];
+          end
+        end
       end
     end
   end
