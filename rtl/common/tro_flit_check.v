@@ -58,16 +58,29 @@ module tro_flit_check (
     end
   end
 
-  // Data terms of a full beat and of the last beat
-  wire [31:0] full_data_term;
-  wire [31:0] last_data_term;
+  // Data terms of a full beat, in four parts that are added in stage 2, and
+  // of the last beat. One XOR tree over the whole beat is too deep for the
+  // time left after the frame data port.
+  localparam PARTS = 4;
+  localparam PART_W = (`TRO_FRAME_BEAT_W + PARTS - 1) / PARTS;
 
-  tro_crc32_data #(
-      .DATA_W(`TRO_FRAME_BEAT_W)
-  ) u_full_data (
-      .data    (s_data),
-      .crc_term(full_data_term)
-  );
+  wire [PARTS*32-1:0] part_data_term;
+  wire [        31:0] last_data_term;
+
+  genvar part;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      localparam LSB = part * PART_W;
+      localparam WIDTH = (LSB + PART_W > `TRO_FRAME_BEAT_W) ? `TRO_FRAME_BEAT_W - LSB : PART_W;
+
+      tro_crc32_data #(
+          .DATA_W(`TRO_FRAME_BEAT_W)
+      ) u_part_data (
+          .data    (s_data & ({{(`TRO_FRAME_BEAT_W - WIDTH) {1'b0}}, {WIDTH{1'b1}}} << LSB)),
+          .crc_term(part_data_term[part*32+:32])
+      );
+    end
+  endgenerate
 
   tro_crc32_data #(
       .DATA_W(`TRO_FRAME_LAST_BEAT_W)
@@ -80,7 +93,8 @@ module tro_flit_check (
   reg                         term_valid_reg;
   reg                         term_first_reg;
   reg                         term_last_reg;
-  reg [                 31:0] data_term_reg;
+  reg [         PARTS*32-1:0] part_term_reg;
+  reg [                 31:0] last_term_reg;
   reg [       `TRO_HDR_W-1:0] header_reg;
   reg [`TRO_LINK_STATE_W-1:0] link_state_reg;
 
@@ -92,11 +106,14 @@ module tro_flit_check (
     end
   end
 
+  // The data terms are kept on every cycle and chosen in stage 2, so that
+  // neither a select nor an enable follows the XOR trees on the frame data
   always @(posedge clk) begin
+    part_term_reg <= part_data_term;
+    last_term_reg <= last_data_term;
     if (beat_accept) begin
       term_first_reg <= beat_first;
       term_last_reg  <= beat_last;
-      data_term_reg  <= beat_last ? last_data_term : full_data_term;
     end
     if (beat_first) begin
       header_reg <= s_data[`TRO_HDR_W-1:0];
@@ -126,7 +143,18 @@ module tro_flit_check (
       .crc_term(last_state_term)
   );
 
-  wire [31:0] crc_next = (term_last_reg ? last_state_term : full_state_term) ^ data_term_reg;
+  reg     [31:0] full_term;
+  integer        part_index;
+
+  always @(*) begin
+    full_term = 32'd0;
+    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
+      full_term = full_term ^ part_term_reg[part_index*32+:32];
+    end
+  end
+
+  wire [31:0] crc_next = term_last_reg ? (last_state_term ^ last_term_reg)
+      : (full_state_term ^ full_term);
 
   always @(posedge clk) begin
     if (term_valid_reg) begin
