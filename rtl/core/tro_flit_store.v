@@ -73,6 +73,8 @@ module tro_flit_store #(
   localparam GROUPS = 2;
   localparam GROUP_SLOTS = SLOTS / GROUPS;
   localparam ADDR_W = clog2(GROUP_SLOTS);
+  localparam BLOCK_SLOTS = (GROUP_SLOTS < 16) ? GROUP_SLOTS : 16;
+  localparam BLOCKS = GROUP_SLOTS / BLOCK_SLOTS;
   localparam AGENT_W = 4;
   localparam SLOT_W = `TRO_SLOT_ID_W;
   localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
@@ -111,7 +113,7 @@ module tro_flit_store #(
   reg [GROUPS*GROUP_SLOTS-1:0] candidate_hot_reg;
   reg [GROUPS*GROUP_SLOTS-1:0] free_bits;
   wire [GROUPS*GROUP_SLOTS-1:0] free_first;
-  reg [GROUPS*ADDR_W-1:0] free_first_addr;
+  wire [GROUPS*ADDR_W-1:0] free_first_addr;
   wire [GROUPS-1:0] candidate_taken;
 
   always @(*) begin
@@ -124,25 +126,56 @@ module tro_flit_store #(
     end
   end
 
+  // First free slot of each group in two levels, lowest slot first: the
+  // first slot of every block of 16 and the first block that has one. A
+  // plain search over a group's 256 slots is one long carry chain.
   genvar group;
+  genvar block;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_first_free
-      wire [GROUP_SLOTS-1:0] bits = free_bits[group*GROUP_SLOTS+:GROUP_SLOTS];
-      assign free_first[group*GROUP_SLOTS+:GROUP_SLOTS] = bits & (~bits + 1'b1);
-    end
-  endgenerate
+      wire [  GROUP_SLOTS-1:0] bits = free_bits[group*GROUP_SLOTS+:GROUP_SLOTS];
+      wire [       BLOCKS-1:0] block_any;
+      wire [       BLOCKS-1:0] block_first;
+      wire [BLOCKS*ADDR_W-1:0] block_addr;
+      reg  [       ADDR_W-1:0] first_addr;
 
-  always @(*) begin
-    free_first_addr = {(GROUPS * ADDR_W) {1'b0}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      for (slot_index = 0; slot_index < GROUP_SLOTS; slot_index = slot_index + 1) begin
-        if (free_first[group_index*GROUP_SLOTS+slot_index]) begin
-          free_first_addr[group_index*ADDR_W+:ADDR_W] =
-              free_first_addr[group_index*ADDR_W+:ADDR_W] | slot_index[ADDR_W-1:0];
+      for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
+        localparam integer BLOCK_BASE = block * BLOCK_SLOTS;
+        wire    [BLOCK_SLOTS-1:0] block_bits = bits[block*BLOCK_SLOTS+:BLOCK_SLOTS];
+        wire    [BLOCK_SLOTS-1:0] block_hot = block_bits & (~block_bits + 1'b1);
+        reg     [     ADDR_W-1:0] hot_addr;
+        integer                   bit_index;
+
+        always @(*) begin
+          hot_addr = BLOCK_BASE[ADDR_W-1:0];
+          for (bit_index = 0; bit_index < BLOCK_SLOTS; bit_index = bit_index + 1) begin
+            if (block_hot[bit_index]) begin
+              hot_addr = hot_addr | bit_index[ADDR_W-1:0];
+            end
+          end
+        end
+
+        assign block_any[block] = |block_bits;
+        assign block_addr[block*ADDR_W+:ADDR_W] = hot_addr;
+        assign free_first[group*GROUP_SLOTS+block*BLOCK_SLOTS+:BLOCK_SLOTS] =
+            block_hot & {BLOCK_SLOTS{block_first[block]}};
+      end
+
+      assign block_first = block_any & (~block_any + 1'b1);
+
+      integer block_index;
+
+      always @(*) begin
+        first_addr = {ADDR_W{1'b0}};
+        for (block_index = 0; block_index < BLOCKS; block_index = block_index + 1) begin
+          first_addr = first_addr |
+              (block_addr[block_index*ADDR_W+:ADDR_W] & {ADDR_W{block_first[block_index]}});
         end
       end
+
+      assign free_first_addr[group*ADDR_W+:ADDR_W] = first_addr;
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
