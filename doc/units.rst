@@ -172,7 +172,7 @@ The path is picked by smooth weighted round robin over the path weights, which t
 
 A replay request goes to the usable path of its bundle, other than the path of its current transmission, with the lowest rank. The rank is, from the most significant part: DEGRADED (``path_state``), the health figure (``path_health``) and the distance of the path's ``path_position`` from the first position after the one that took the bundle's last replay, counted upward modulo four. The scheduler registers ``path_health`` and registers the choice as well, so the figure used is two cycles old. Before the bundle's first replay position 0 comes first. For example, with paths at positions 0, 1 and 2 of equal health and the last replay taken at position 1, a replay whose current transmission went out at position 0 goes to position 2.
 
-The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
+The switch keeps the downstream credit G per output bundle and VC. A credit of path p goes to the bundle of p. ``credit_valid`` merges the count as a wrap-aware maximum, and where ``credit_load`` of p is also high the count replaces G. The switch registers the inputs, merges the paths of each bundle in the next cycle and applies the result to G in the cycle after, so a credit takes effect three cycles after it arrives. A ``bundle_init`` drops the credits still in this pipeline along with G. ``free_valid`` events move the oldest unacknowledged BSN u of their bundle and VC.
 
 Flit store
 ~~~~~~~~~~

@@ -60,7 +60,6 @@ module tro_switch_sched #(
   localparam QUEUES = FLOWS * BUNDLES;
   localparam QUEUE_W = 5;
   localparam RUN_MAX = 3'd7;
-  localparam CREDIT_LEAVES = 8;
 
   // Grant entry without DEST, which is read from the slot table at the output
   localparam ENTRY_W = DESC_W - NODE_W;
@@ -197,23 +196,20 @@ module tro_switch_sched #(
     end
   end
 
-  // Eligibility per output bundle and VC
-  reg [FLOWS-1:0] flow_busy;
-  reg [FLOWS-1:0] flow_credit_ok;
-  reg [FLOWS-1:0] flow_limit_ok;
-  reg [FLOWS-1:0] flow_eligible;
-  reg [BSN_W-1:0] credit_gap;
-  reg [BSN_W-1:0] ahead;
+  // Eligibility per output bundle and VC. The credit and 512 checks are
+  // registers, formed a cycle ahead for both outcomes of the grant.
+  reg  [FLOWS-1:0] flow_busy;
+  reg  [FLOWS-1:0] credit_ok_reg;
+  reg  [FLOWS-1:0] limit_ok_reg;
+  wire [FLOWS-1:0] flow_credit_ok = credit_ok_reg;
+  wire [FLOWS-1:0] flow_limit_ok = limit_ok_reg;
+  reg  [FLOWS-1:0] flow_eligible;
 
   always @* begin : flow_check
     integer f;
 
     for (f = 0; f < FLOWS; f = f + 1) begin
       flow_busy[f] = |queue_busy[f*BUNDLES+:BUNDLES];
-      credit_gap = next_bsn_reg[f] - credit_reg[f];
-      flow_credit_ok[f] = credit_gap[BSN_W-1];
-      ahead = next_bsn_reg[f] - oldest_reg[f];
-      flow_limit_ok[f] = !ahead[BSN_W-1];
       flow_eligible[f] = flow_busy[f] && flow_credit_ok[f] && flow_limit_ok[f]
                 && out_room[f/VCS] && !out_pending[f/VCS];
     end
@@ -389,7 +385,21 @@ module tro_switch_sched #(
     end
   end
 
-  // Backlog and the response run per output bundle
+  // Backlog and the response run per output bundle. Both backlogs are
+  // formed ahead of the grant, which arrives late.
+  reg [COUNT_W-1:0] backlog_hold[0:BUNDLES-1];
+  reg [COUNT_W-1:0] backlog_less[0:BUNDLES-1];
+
+  always @* begin : backlog_next
+    integer o;
+
+    for (o = 0; o < BUNDLES; o = o + 1) begin
+      backlog_hold[o] = backlog_reg[o]
+                    + {{(COUNT_W - 1) {1'b0}}, enqueue && (rel_out == o[BUNDLE_W-1:0])};
+      backlog_less[o] = backlog_hold[o] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   always @(posedge clk) begin : output_update
     integer o;
 
@@ -397,9 +407,7 @@ module tro_switch_sched #(
       if (!rst_n || bundle_drop[o]) begin
         backlog_reg[o] <= {COUNT_W{1'b0}};
       end else begin
-        backlog_reg[o] <= backlog_reg[o]
-                    + {{(COUNT_W - 1) {1'b0}}, enqueue && (rel_out == o[BUNDLE_W-1:0])}
-                    - {{(COUNT_W - 1) {1'b0}}, fire && out_grant[o]};
+        backlog_reg[o] <= (fire && out_grant[o]) ? backlog_less[o] : backlog_hold[o];
       end
       if (!rst_n || bundle_drop[o]) begin
         response_run_reg[o] <= 3'd0;
@@ -450,60 +458,129 @@ module tro_switch_sched #(
     free_desc_reg <= free_desc;
   end
 
-  // Credit merge per output bundle and VC: a tree of wrap-aware maxima over
-  // the paths of the bundle, one for loads and one for plain counts
-  reg [CREDIT_W-1:0] merge_value[0:2*CREDIT_LEAVES-1];
-  reg                merge_valid[0:2*CREDIT_LEAVES-1];
-  reg [CREDIT_W-1:0] load_value [0:2*CREDIT_LEAVES-1];
-  reg                load_valid [0:2*CREDIT_LEAVES-1];
-  reg [CREDIT_W-1:0] credit_next[          0:FLOWS-1];
-  reg                credit_hit;
+  // Path to bundle map, registered because it is static while a path
+  // carries credits and would otherwise sit ahead of every credit merge
+  reg [PATHS-1:0] bundle_member_reg[0:BUNDLES-1];
+
+  always @(posedge clk) begin : bundle_map
+    integer b;
+    integer p;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      for (p = 0; p < PATHS; p = p + 1) begin
+        bundle_member_reg[b][p] <= (cfg_path_bundle[p*BUNDLE_W+:BUNDLE_W] == b[BUNDLE_W-1:0]);
+      end
+    end
+  end
+
+  // Credit merge per output bundle and VC: the wrap-aware maximum over the
+  // paths of the bundle, one for loads and one for plain counts. Every pair
+  // of paths is compared once per VC, in parallel, and the path whose count
+  // is newer than or equal to every other valid count gives the result, the
+  // lower path on a tie. The counts of one bundle and VC lie well within half
+  // the count space of each other, so this is the maximum a tree would find.
+  reg [PATHS*PATHS-1:0] credit_newer[0:VCS-1];
+  reg [CREDIT_W-1:0] count_gap;
+
+  always @* begin : credit_order
+    integer v;
+    integer p;
+    integer q;
+
+    for (v = 0; v < VCS; v = v + 1) begin
+      credit_newer[v] = {(PATHS * PATHS) {1'b1}};
+      for (p = 0; p < PATHS; p = p + 1) begin
+        for (q = p + 1; q < PATHS; q = q + 1) begin
+          count_gap = credit_count_reg[(p*VCS+v)*CREDIT_W+:CREDIT_W] -
+              credit_count_reg[(q*VCS+v)*CREDIT_W+:CREDIT_W];
+          credit_newer[v][p*PATHS+q] = !count_gap[CREDIT_W-1] || (count_gap == {CREDIT_W{1'b0}});
+          credit_newer[v][q*PATHS+p] = !credit_newer[v][p*PATHS+q];
+        end
+      end
+    end
+  end
+
+  reg [CREDIT_W-1:0] credit_next       [0:FLOWS-1];
+  reg [   FLOWS-1:0] merged_load_valid;
+  reg [CREDIT_W-1:0] merged_load_value [0:FLOWS-1];
+  reg [   FLOWS-1:0] merged_valid;
+  reg [CREDIT_W-1:0] merged_value      [0:FLOWS-1];
+  reg [   PATHS-1:0] merge_hit;
+  reg [   PATHS-1:0] load_hit;
+  reg [   PATHS-1:0] merge_win;
+  reg [   PATHS-1:0] load_win;
 
   always @* begin : credit_merge
     integer p;
+    integer q;
     integer f;
-    integer level;
-    integer node;
 
     for (f = 0; f < FLOWS; f = f + 1) begin
-      for (node = 0; node < 2 * CREDIT_LEAVES; node = node + 1) begin
-        merge_value[node] = {CREDIT_W{1'b0}};
-        merge_valid[node] = 1'b0;
-        load_value[node]  = {CREDIT_W{1'b0}};
-        load_valid[node]  = 1'b0;
+      for (p = 0; p < PATHS; p = p + 1) begin
+        merge_hit[p] = credit_valid_reg[p*VCS+f%VCS] && bundle_member_reg[f/VCS][p] &&
+            !credit_load_reg[p];
+        load_hit[p] = credit_valid_reg[p*VCS+f%VCS] && bundle_member_reg[f/VCS][p] &&
+            credit_load_reg[p];
       end
       for (p = 0; p < PATHS; p = p + 1) begin
-        credit_hit = credit_valid_reg[p*VCS+f%VCS]
-                    && (cfg_path_bundle[p*BUNDLE_W+:BUNDLE_W] == f[BUNDLE_W:1]);
-        merge_value[CREDIT_LEAVES+p] = credit_count_reg[(p*VCS+f%VCS)*CREDIT_W+:CREDIT_W];
-        merge_valid[CREDIT_LEAVES+p] = credit_hit && !credit_load_reg[p];
-        load_value[CREDIT_LEAVES+p] = credit_count_reg[(p*VCS+f%VCS)*CREDIT_W+:CREDIT_W];
-        load_valid[CREDIT_LEAVES+p] = credit_hit && credit_load_reg[p];
-      end
-      for (level = CREDIT_LEAVES / 2; level >= 1; level = level / 2) begin
-        for (node = level; node < 2 * level; node = node + 1) begin
-          merge_valid[node] = merge_valid[2*node] || merge_valid[2*node+1];
-          if (merge_valid[2*node] && merge_valid[2*node+1]) begin
-            merge_value[node] = wrap_max(merge_value[2*node], merge_value[2*node+1]);
-          end else if (merge_valid[2*node]) begin
-            merge_value[node] = merge_value[2*node];
-          end else begin
-            merge_value[node] = merge_value[2*node+1];
+        merge_win[p] = merge_hit[p];
+        load_win[p]  = load_hit[p];
+        for (q = 0; q < PATHS; q = q + 1) begin
+          if (merge_hit[q] && !credit_newer[f%VCS][p*PATHS+q]) begin
+            merge_win[p] = 1'b0;
           end
-          load_valid[node] = load_valid[2*node] || load_valid[2*node+1];
-          if (load_valid[2*node] && load_valid[2*node+1]) begin
-            load_value[node] = wrap_max(load_value[2*node], load_value[2*node+1]);
-          end else if (load_valid[2*node]) begin
-            load_value[node] = load_value[2*node];
-          end else begin
-            load_value[node] = load_value[2*node+1];
+          if (load_hit[q] && !credit_newer[f%VCS][p*PATHS+q]) begin
+            load_win[p] = 1'b0;
           end
         end
       end
-      if (load_valid[1]) begin
-        credit_next[f] = load_value[1];
-      end else if (merge_valid[1]) begin
-        credit_next[f] = wrap_max(credit_reg[f], merge_value[1]);
+      merged_valid[f] = |merge_hit;
+      merged_load_valid[f] = |load_hit;
+      merged_value[f] = {CREDIT_W{1'b0}};
+      merged_load_value[f] = {CREDIT_W{1'b0}};
+      for (p = 0; p < PATHS; p = p + 1) begin
+        if (merge_win[p]) begin
+          merged_value[f] = merged_value[f] | credit_count_reg[(p*VCS+f%VCS)*CREDIT_W+:CREDIT_W];
+        end
+        if (load_win[p]) begin
+          merged_load_value[f] = merged_load_value[f] |
+              credit_count_reg[(p*VCS+f%VCS)*CREDIT_W+:CREDIT_W];
+        end
+      end
+    end
+  end
+
+  // Merged counts, registered before they meet the flow's own count. A
+  // merge caught by a bundle initialization is dropped with the counts.
+  reg [   FLOWS-1:0] merged_load_valid_reg;
+  reg [CREDIT_W-1:0] merged_load_value_reg [0:FLOWS-1];
+  reg [   FLOWS-1:0] merged_valid_reg;
+  reg [CREDIT_W-1:0] merged_value_reg      [0:FLOWS-1];
+
+  always @(posedge clk) begin : credit_stage
+    integer f;
+
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      if (!rst_n || bundle_init[f/VCS]) begin
+        merged_load_valid_reg[f] <= 1'b0;
+        merged_valid_reg[f] <= 1'b0;
+      end else begin
+        merged_load_valid_reg[f] <= merged_load_valid[f];
+        merged_valid_reg[f] <= merged_valid[f];
+      end
+      merged_load_value_reg[f] <= merged_load_value[f];
+      merged_value_reg[f] <= merged_value[f];
+    end
+  end
+
+  always @* begin : credit_apply
+    integer f;
+
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      if (merged_load_valid_reg[f]) begin
+        credit_next[f] = merged_load_value_reg[f];
+      end else if (merged_valid_reg[f]) begin
+        credit_next[f] = wrap_max(credit_reg[f], merged_value_reg[f]);
       end else begin
         credit_next[f] = credit_reg[f];
       end
@@ -532,6 +609,54 @@ module tro_switch_sched #(
     end
   end
 
+  // Credit and 512 checks of the next cycle, with and without a grant now
+  reg [BSN_W-1:0] oldest_next[0:FLOWS-1];
+  reg [BSN_W-1:0] bsn_step;
+  reg [BSN_W-1:0] credit_gap_stay;
+  reg [BSN_W-1:0] credit_gap_step;
+  reg [BSN_W-1:0] ahead_stay;
+  reg [BSN_W-1:0] ahead_step;
+  reg [FLOWS-1:0] credit_ok_stay;
+  reg [FLOWS-1:0] credit_ok_step;
+  reg [FLOWS-1:0] limit_ok_stay;
+  reg [FLOWS-1:0] limit_ok_step;
+
+  always @* begin : check_next
+    integer f;
+
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      oldest_next[f] = oldest_reg[f];
+      if ((oldest_reg[f] != next_bsn_reg[f]) && !outstanding_reg[f][oldest_reg[f][MAP_W-1:0]]) begin
+        oldest_next[f] = oldest_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
+      end
+      bsn_step = next_bsn_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
+      credit_gap_stay = next_bsn_reg[f] - credit_next[f];
+      credit_gap_step = bsn_step - credit_next[f];
+      ahead_stay = next_bsn_reg[f] - oldest_next[f];
+      ahead_step = bsn_step - oldest_next[f];
+      credit_ok_stay[f] = credit_gap_stay[BSN_W-1];
+      credit_ok_step[f] = credit_gap_step[BSN_W-1];
+      limit_ok_stay[f] = !ahead_stay[BSN_W-1];
+      limit_ok_step[f] = !ahead_step[BSN_W-1];
+    end
+  end
+
+  // Counts of a flow start from zero after reset or initialization, which
+  // leaves no credit and the 512 limit clear
+  always @(posedge clk) begin : check_update
+    integer f;
+
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      if (!rst_n || bundle_init[f/VCS]) begin
+        credit_ok_reg[f] <= 1'b0;
+        limit_ok_reg[f]  <= 1'b1;
+      end else begin
+        credit_ok_reg[f] <= flow_grant[f] ? credit_ok_step[f] : credit_ok_stay[f];
+        limit_ok_reg[f]  <= flow_grant[f] ? limit_ok_step[f] : limit_ok_stay[f];
+      end
+    end
+  end
+
   always @(posedge clk) begin : flow_update
     integer f;
 
@@ -546,10 +671,7 @@ module tro_switch_sched #(
         if (flow_grant[f]) begin
           next_bsn_reg[f] <= next_bsn_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
         end
-        if ((oldest_reg[f] != next_bsn_reg[f])
-                        && !outstanding_reg[f][oldest_reg[f][MAP_W-1:0]]) begin
-          oldest_reg[f] <= oldest_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
-        end
+        oldest_reg[f] <= oldest_next[f];
         outstanding_reg[f] <= (outstanding_reg[f] & ~freed[f])
                     | ({{(AHEAD_MAX - 1) {1'b0}}, flow_grant[f]} << next_bsn_reg[f][MAP_W-1:0]);
       end
