@@ -179,7 +179,8 @@ Unit tests
      - Wait of nine cycles, both groups busy, window wrap
    * - Switch and multipath scheduler
      - Response priority with one request grant in eight, credit stall of
-       one VC, weight shares
+       one VC, weight shares, replay path by state, health figure and round
+       robin, no take beyond the registered room
      - Request starvation limit reached, no usable path
    * - Path manager
      - Health figure against the model, hysteresis and hold times, park and
