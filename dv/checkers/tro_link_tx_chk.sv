@@ -39,15 +39,15 @@ module tro_link_tx_chk (
     input logic                         stat_flit_tx,
     input logic                         store_fill,
     input logic                         replay_fill,
-    input logic                         store_owner,
-    input logic                         replay_owner
+    input logic [                  1:0] store_owner,
+    input logic [                  1:0] replay_owner
 );
 
   localparam int WORDS = `TRO_STORE_BEATS;
   localparam int BEAT_W = `TRO_FRAME_BEAT_W;
   localparam int LAST_BEAT = `TRO_FRAME_BEATS - 1;
   localparam int READ_DELAY = 2;
-  localparam int PSN_QUEUE_MAX = 2;
+  localparam int PSN_QUEUE_MAX = 3;
   localparam logic [31:0] CRC_POLY = 32'hedb88320;
 
   // Properties guard on sampled reset and restart rather than disable iff,

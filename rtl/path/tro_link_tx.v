@@ -1,9 +1,11 @@
 `include "tro_defs.vh"
 
-// Link transmit of one path. We take new flits and replays into two payload
+// Link transmit of one path. We take new flits and replays into three payload
 // buffers in order, fill them from the flit store or the replay data bus, and
 // at every block boundary send the oldest flit whose payload has started to
-// arrive (all of it for a replay), or else a control flit. A new flit's frame
+// arrive (all of it for a replay), or else a control flit. With one buffer on
+// the line, the other two let the next flit's read start a whole block before
+// its boundary, so store arbitration rarely costs a block. A new flit's frame
 // cuts through, so a payload word can go to the encoder in the cycle after it
 // arrives, and the CRC is folded one payload word a cycle into the buffer.
 module tro_link_tx (
@@ -71,7 +73,9 @@ module tro_link_tx (
     output wire stat_flit_tx
 );
 
-  localparam BUFFERS = 2;
+  localparam BUFFERS = 3;
+  localparam BUF_W = 2;
+  localparam [BUF_W-1:0] LAST_BUFFER = BUFFERS - 1;
   localparam WORDS = `TRO_STORE_BEATS;
   localparam WORD_W = `TRO_BEAT_W;
   localparam IDX_W = `TRO_BEAT_IDX_W;
@@ -132,8 +136,8 @@ module tro_link_tx (
   // Taking flits
 
   reg [BUFFERS-1:0] occupied_reg;
-  reg take_ptr_reg;
-  reg send_ptr_reg;
+  reg [BUF_W-1:0] take_ptr_reg;
+  reg [BUF_W-1:0] send_ptr_reg;
   reg [BUFFERS-1:0] buf_new_reg;
   reg [BUFFERS*PSN_W-1:0] buf_psn_reg;
   reg [BUFFERS*FIELDS_W-1:0] buf_fields_reg;
@@ -184,14 +188,14 @@ module tro_link_tx (
 
   reg [SLOT_ID_W-1:0] st_queue_slot_reg;
   reg [  ENTRY_W-1:0] st_queue_entry_reg;
-  reg                 st_queue_owner_reg;
+  reg [    BUF_W-1:0] st_queue_owner_reg;
   reg [SLOT_ID_W-1:0] st_slot_reg;
   reg [  ENTRY_W-1:0] st_req_entry_reg;
-  reg                 st_req_owner_reg;
+  reg [    BUF_W-1:0] st_req_owner_reg;
   reg [  ENTRY_W-1:0] st_pend_entry_reg;
-  reg                 st_pend_owner_reg;
+  reg [    BUF_W-1:0] st_pend_owner_reg;
   reg [  ENTRY_W-1:0] st_entry_reg;
-  reg                 st_owner_reg;
+  reg [    BUF_W-1:0] st_owner_reg;
   reg [    IDX_W-1:0] st_word_reg;
 
   localparam [IDX_W-1:0] OVERLAP_WORD = WORDS - 3;
@@ -340,9 +344,9 @@ module tro_link_tx (
   // request already raised is held to its grant and its beats are absorbed.
 
   reg [REF_W-1:0] rb_queue_ref_reg;
-  reg rb_queue_owner_reg;
+  reg [BUF_W-1:0] rb_queue_owner_reg;
   reg [REF_W-1:0] rb_ref_reg;
-  reg rb_owner_reg;
+  reg [BUF_W-1:0] rb_owner_reg;
   reg [IDX_W-1:0] rb_word_reg;
 
   wire rb_word = rb_active_reg && m_rbus_valid;
@@ -467,9 +471,12 @@ module tro_link_tx (
   reg frame_active_reg;
   reg [IDX_W-1:0] frame_beat_reg;
   reg frame_data_reg;
-  reg frame_buf_reg;
+  reg [BUF_W-1:0] frame_buf_reg;
 
   wire out_free = !out_valid_reg || m_frame_ready;
+
+  wire [BUF_W-1:0] take_ptr_next = (take_ptr_reg == LAST_BUFFER) ? {BUF_W{1'b0}} : take_ptr_reg + 1'b1;
+  wire [BUF_W-1:0] send_ptr_next = (send_ptr_reg == LAST_BUFFER) ? {BUF_W{1'b0}} : send_ptr_reg + 1'b1;
 
   wire head_occupied = occupied_reg[send_ptr_reg];
   wire head_new = buf_new_reg[send_ptr_reg];
@@ -674,15 +681,15 @@ module tro_link_tx (
   always @(posedge clk) begin
     if (!run) begin
       occupied_reg <= {BUFFERS{1'b0}};
-      take_ptr_reg <= 1'b0;
-      send_ptr_reg <= 1'b0;
+      take_ptr_reg <= {BUF_W{1'b0}};
+      send_ptr_reg <= {BUF_W{1'b0}};
       buf_new_reg <= {BUFFERS{1'b0}};
       out_valid_reg <= 1'b0;
       out_beat_reg <= {IDX_W{1'b0}};
       frame_active_reg <= 1'b0;
       frame_beat_reg <= {IDX_W{1'b0}};
       frame_data_reg <= 1'b0;
-      frame_buf_reg <= 1'b0;
+      frame_buf_reg <= {BUF_W{1'b0}};
       rr_last_reg <= {POSITION_W{1'b0}};
       chunk_reg <= {(POSITIONS * CHUNK_W) {1'b0}};
       credit_vc_reg <= 1'b0;
@@ -692,15 +699,15 @@ module tro_link_tx (
 
       // Buffers
       for (slot = 0; slot < BUFFERS; slot = slot + 1) begin
-        if (take && (take_ptr_reg == slot[0])) begin
+        if (take && (take_ptr_reg == slot[BUF_W-1:0])) begin
           occupied_reg[slot] <= 1'b1;
           buf_new_reg[slot]  <= take_new;
-        end else if (buffer_done && (frame_buf_reg == slot[0])) begin
+        end else if (buffer_done && (frame_buf_reg == slot[BUF_W-1:0])) begin
           occupied_reg[slot] <= 1'b0;
         end
       end
       if (take) begin
-        take_ptr_reg <= !take_ptr_reg;
+        take_ptr_reg <= take_ptr_next;
       end
 
       // Output register
@@ -714,7 +721,7 @@ module tro_link_tx (
         frame_data_reg <= start_data;
         frame_buf_reg <= send_ptr_reg;
         if (start_data) begin
-          send_ptr_reg <= !send_ptr_reg;
+          send_ptr_reg <= send_ptr_next;
         end
         if (|ack_candidates) begin
           rr_last_reg <= ack_position;
