@@ -721,6 +721,9 @@ module tro_flit_store #(
       .cfg_reserve (cfg_reserve),
       .init_bundles(credit_init_reg),
       .return_count(return_count),
+      .used_valid  (commit_valid_reg && commit_stored),
+      .used_bundle (commit_desc_reg[`TRO_COMMIT_BUNDLE]),
+      .used_vc     (commit_desc_reg[`TRO_COMMIT_VC]),
       .orphan_count(orphan_count),
       .credit_count(credit_count)
   );

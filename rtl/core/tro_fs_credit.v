@@ -4,12 +4,15 @@
 // credits (granted and not yet returned by a freed slot), takes them from its
 // reservation first and then from the shared pool, and never holds more than
 // the reorder window. Shared grants go round robin over the streams, starting
-// after the last stream that got one, so a loaded pool is split evenly and no
-// bundle and VC can hold the others to their reservations. Grants are checked
-// against a pool figure that is two cycles old, so we subtract the shared
-// grants of the last two cycles, and hold the pool after an initialization
-// or a reservation change until the figure has caught up. An orphan is a released slot whose input
-// bundle was initialized since. Returns and reservations are registered on
+// after the last stream that got one, but only to a stream whose unused
+// credits (granted and not yet used by a stored flit) are below its idle
+// limit: IDLE_BASE plus the flits it stored in the previous 128-cycle epoch.
+// So the pool follows the VCs the partner sends on, and a VC it has nothing
+// for holds few credits. Grants are checked against a pool figure that is two
+// cycles old, so we subtract the shared grants of the last two cycles, and
+// hold the pool after an initialization or a reservation change until the
+// figure has caught up. An orphan is a released slot whose input bundle was
+// initialized since. Returns, stored flits and reservations are registered on
 // the way in, so a freed slot's credit comes back one cycle late.
 module tro_fs_credit #(
     parameter BUNDLES = `TRO_BUNDLES,
@@ -29,6 +32,11 @@ module tro_fs_credit #(
     // Credits returned this cycle per bundle and VC
     input wire [BUNDLES*`TRO_VCS*RET_W-1:0] return_count,
 
+    // Credit used by a new flit stored this cycle
+    input wire                        used_valid,
+    input wire [`TRO_BUNDLE_ID_W-1:0] used_bundle,
+    input wire                        used_vc,
+
     // Occupied slots that carry no credit
     input wire [`TRO_SLOT_ID_W:0] orphan_count,
 
@@ -43,6 +51,9 @@ module tro_fs_credit #(
   localparam SUM_W = OUT_W + 4;
   localparam RANK_W = 5;
   localparam HOLDOFF = 5;
+  localparam [OUT_W-1:0] IDLE_BASE = 16;
+  localparam EPOCH_W = 7;
+  localparam USED_W = EPOCH_W + 1;
   localparam integer POOL_SLOTS = SLOTS - WRITERS;
   localparam [OUT_W-1:0] CAP = WINDOW[OUT_W-1:0];
   localparam integer STREAM_TOTAL = BUNDLES * VCS;
@@ -51,6 +62,11 @@ module tro_fs_credit #(
   reg [STREAMS*SLOT_W-1:0] reserve_reg;
   reg [STREAMS*RET_W-1:0] return_reg;
   reg [STREAMS*OUT_W-1:0] outstanding_reg;
+  reg [STREAMS*OUT_W-1:0] unused_reg;
+  reg [STREAMS-1:0] used_reg;
+  reg [EPOCH_W-1:0] epoch_reg;
+  reg [STREAMS*USED_W-1:0] epoch_used_reg;
+  reg [STREAMS*OUT_W-1:0] idle_limit_reg;
   reg [STREAMS*CREDIT_W-1:0] granted_reg;
   reg [SUM_W-1:0] used_sum_reg;
   reg [RANK_W-1:0] shared_last_reg;
@@ -112,7 +128,9 @@ module tro_fs_credit #(
       if (!init_stream[stream_index] && (outstanding < CAP)) begin
         if ((outstanding < reserve) && !pool_shared && !pool_over) begin
           grant_reserved[stream_index] = 1'b1;
-        end else if (holdoff_reg == 3'd0) begin
+        end else if ((holdoff_reg == 3'd0) &&
+                     (unused_reg[stream_index*OUT_W+:OUT_W] <
+                      idle_limit_reg[stream_index*OUT_W+:OUT_W])) begin
           want_shared[stream_index] = 1'b1;
         end
       end
@@ -163,11 +181,15 @@ module tro_fs_credit #(
 
   wire [STREAMS-1:0] grant = grant_reserved | grant_shared;
 
-  // Outstanding and cumulative counts. Both sums with and without this
-  // cycle's grant are formed from flops, and the late grant only selects one.
+  // Outstanding, unused and cumulative counts. Both sums with and without
+  // this cycle's grant are formed from flops, and the late grant only selects
+  // one. A flit stored with no unused credit left (a partner sending beyond
+  // its credit within the window) leaves the unused count at zero.
   reg [RANK_W-1:0] shared_count;
   reg [STREAMS*OUT_W-1:0] kept;
   reg [STREAMS*OUT_W-1:0] kept_plus;
+  reg [STREAMS*OUT_W-1:0] unused_kept;
+  reg [STREAMS*OUT_W-1:0] unused_plus;
   reg [STREAMS*CREDIT_W-1:0] granted_plus;
 
   always @(*) begin
@@ -175,6 +197,11 @@ module tro_fs_credit #(
       kept[stream_index*OUT_W+:OUT_W] = outstanding_reg[stream_index*OUT_W+:OUT_W] -
           {{(OUT_W - RET_W) {1'b0}}, return_reg[stream_index*RET_W+:RET_W]};
       kept_plus[stream_index*OUT_W+:OUT_W] = kept[stream_index*OUT_W+:OUT_W] + 1'b1;
+      unused_kept[stream_index*OUT_W+:OUT_W] = unused_reg[stream_index*OUT_W+:OUT_W];
+      if (used_reg[stream_index] && (unused_reg[stream_index*OUT_W+:OUT_W] != {OUT_W{1'b0}})) begin
+        unused_kept[stream_index*OUT_W+:OUT_W] = unused_reg[stream_index*OUT_W+:OUT_W] - 1'b1;
+      end
+      unused_plus[stream_index*OUT_W+:OUT_W] = unused_kept[stream_index*OUT_W+:OUT_W] + 1'b1;
       granted_plus[stream_index*CREDIT_W+:CREDIT_W] =
           granted_reg[stream_index*CREDIT_W+:CREDIT_W] + 1'b1;
     end
@@ -192,6 +219,11 @@ module tro_fs_credit #(
       reserve_reg <= {(STREAMS * SLOT_W) {1'b0}};
       return_reg <= {(STREAMS * RET_W) {1'b0}};
       outstanding_reg <= {(STREAMS * OUT_W) {1'b0}};
+      unused_reg <= {(STREAMS * OUT_W) {1'b0}};
+      used_reg <= {STREAMS{1'b0}};
+      epoch_reg <= {EPOCH_W{1'b0}};
+      epoch_used_reg <= {(STREAMS * USED_W) {1'b0}};
+      idle_limit_reg <= {STREAMS{IDLE_BASE}};
       granted_reg <= {(STREAMS * CREDIT_W) {1'b0}};
       used_sum_reg <= {SUM_W{1'b0}};
       room_reg <= POOL_ROOM;
@@ -204,12 +236,17 @@ module tro_fs_credit #(
         // A return of a stream that is initialized now refers to zeroed credits
         return_reg[stream_index*RET_W+:RET_W] <= init_stream[stream_index] ?
             {RET_W{1'b0}} : return_count[stream_index*RET_W+:RET_W];
+        used_reg[stream_index] <= used_valid && !init_stream[stream_index] &&
+            ({used_bundle, used_vc} == stream_index[`TRO_BUNDLE_ID_W:0]);
         if (init_stream[stream_index]) begin
           outstanding_reg[stream_index*OUT_W+:OUT_W]   <= {OUT_W{1'b0}};
+          unused_reg[stream_index*OUT_W+:OUT_W]        <= {OUT_W{1'b0}};
           granted_reg[stream_index*CREDIT_W+:CREDIT_W] <= {CREDIT_W{1'b0}};
         end else begin
           outstanding_reg[stream_index*OUT_W+:OUT_W] <= grant[stream_index] ?
               kept_plus[stream_index*OUT_W+:OUT_W] : kept[stream_index*OUT_W+:OUT_W];
+          unused_reg[stream_index*OUT_W+:OUT_W] <= grant[stream_index] ?
+              unused_plus[stream_index*OUT_W+:OUT_W] : unused_kept[stream_index*OUT_W+:OUT_W];
           if (grant[stream_index]) begin
             granted_reg[stream_index*CREDIT_W+:CREDIT_W] <=
                 granted_plus[stream_index*CREDIT_W+:CREDIT_W];
@@ -217,6 +254,21 @@ module tro_fs_credit #(
         end
       end
       used_sum_reg <= used_sum;
+
+      // Idle limits from the flits stored in each epoch
+      epoch_reg <= epoch_reg + 1'b1;
+      for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+        if (epoch_reg == {EPOCH_W{1'b1}}) begin
+          epoch_used_reg[stream_index*USED_W+:USED_W] <= {
+            {(USED_W - 1) {1'b0}}, used_reg[stream_index]
+          };
+          idle_limit_reg[stream_index*OUT_W+:OUT_W] <= IDLE_BASE +
+              {{(OUT_W - USED_W) {1'b0}}, epoch_used_reg[stream_index*USED_W+:USED_W]};
+        end else if (used_reg[stream_index]) begin
+          epoch_used_reg[stream_index*USED_W+:USED_W] <=
+              epoch_used_reg[stream_index*USED_W+:USED_W] + 1'b1;
+        end
+      end
       room_reg <= POOL_ROOM - {1'b0, pool_taken};
       shared_last_reg <= shared_count;
       first_reg <= first_next;

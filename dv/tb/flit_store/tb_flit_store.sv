@@ -11,6 +11,8 @@ module tb_flit_store;
   localparam int Window = 256;
   localparam int Streams = Bundles * 2;
   localparam int Pool = Slots - Writers;
+  localparam int IdleBase = 16;
+  localparam int IdleBundle = 2;
   localparam int WatchdogCycles = 120000;
   localparam int WideStream = 2;
   localparam int AmountW = `TRO_EVENT_AMOUNT_W;
@@ -572,22 +574,37 @@ module tb_flit_store;
     end
   endtask
 
-  // With the store empty every bundle and VC holds its reservation, none holds
-  // more than the window, and the pool is lent out in full
+  // With the store empty every bundle and VC holds at least its reservation or
+  // the idle base, whichever is more, and never more than the window. It may
+  // hold more, because credits lent while it was busy stay with the partner.
+  // When those holdings do not fit the pool, the pool is lent out in full.
   task automatic check_credits(input string phase);
     int outstanding;
     int used = 0;
+    int wanted = 0;
     int reserve;
+    int expected[Streams];
     repeat (600) @(negedge clk);
+    for (int stream = 0; stream < Streams; stream++) begin
+      reserve = int'(cfg_reserve[stream*9+:9]);
+      expected[stream] = reserve > IdleBase ? reserve : IdleBase;
+      if (expected[stream] > Window) expected[stream] = Window;
+      wanted += expected[stream];
+    end
     for (int stream = 0; stream < Streams; stream++) begin
       outstanding = (credit(stream) - returned[stream]) & 1023;
       reserve = int'(cfg_reserve[stream*9+:9]);
       check(outstanding >= reserve && outstanding <= Window,
             $sformatf("%s: stream %0d holds %0d credits, reserve %0d", phase, stream,
                       outstanding, reserve));
+      if (wanted <= Pool)
+        check(outstanding >= expected[stream], $sformatf(
+              "%s: stream %0d holds %0d credits with the store empty, expected at least %0d",
+              phase, stream, outstanding, expected[stream]));
       used += (outstanding > reserve) ? outstanding : reserve;
     end
-    check(used == Pool, $sformatf("%s: %0d credits lent against %0d slots", phase, used, Pool));
+    if (wanted > Pool)
+      check(used == Pool, $sformatf("%s: %0d credits lent against %0d slots", phase, used, Pool));
   endtask
 
   // Credits lent out over all bundles and VCs
@@ -828,6 +845,18 @@ module tb_flit_store;
     traffic_with_credit(300, 4);
     drain("reserve lowered");
     check_credits("reserve lowered");
+
+    // A bundle that sends nothing after its initialization is lent only its
+    // reservation or the idle base, however much of the pool is free
+    init_bundle(IdleBundle);
+    repeat (600) @(negedge clk);
+    for (int stream = 2 * IdleBundle; stream < 2 * IdleBundle + 2; stream++) begin
+      int reserve = int'(cfg_reserve[stream*9+:9]);
+      int expected = reserve > IdleBase ? reserve : IdleBase;
+      check(((credit(stream) - returned[stream]) & 1023) == expected, $sformatf(
+            "idle bundle: stream %0d holds %0d credits, expected %0d with %0d of %0d lent",
+            stream, (credit(stream) - returned[stream]) & 1023, expected, lent(), Pool));
+    end
 
     $display("flit_store: %0d passed, %0d failed", passed, failed);
     $finish;
