@@ -147,7 +147,7 @@ A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It takes one only while it has a free payload buffer. Its ``s_desc_ready`` is formed from its own registers and ``s_replay_valid`` alone, never from ``s_desc_valid`` or ``s_desc``, because the multipath scheduler offers a new flit only to a path whose ready is high. The multipath scheduler also offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
+Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It has three payload buffers, one for the frame on the line and two for the flits that follow, and takes a flit only while one is free. Its ``s_desc_ready`` is formed from its own registers and ``s_replay_valid`` alone, never from ``s_desc_valid`` or ``s_desc``, because the multipath scheduler offers a new flit only to a path whose ready is high. The multipath scheduler also offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
@@ -164,7 +164,7 @@ A ``path_flush`` also closes every open PSN entry of the path, without a mark, a
 Multipath scheduler and switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle and shows it to a path only in a cycle in which that path can take it: the path is usable, its ``room_new`` and ``s_desc_ready`` are high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit that holds two flits never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
+The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds one grant per output bundle and shows it to a path only in a cycle in which that path can take it: the path is usable, its ``room_new`` and ``s_desc_ready`` are high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit whose payload buffers are full never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. ``out_room`` of a bundle is high while one of its usable paths has ``room_new`` and the bundle's held grant is free or leaves in that cycle.
 
 The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores.
 
