@@ -49,15 +49,16 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants formal coverage accuracy throughput synth eq gls pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal coverage regress accuracy throughput synth eq gls pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
-	@echo "make test      every bench on its seeds in both simulators, and the model's tests"
+	@echo "make test      every bench on its seeds in both simulators, the model's tests and the generated files"
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
-	@echo "make coverage  line and branch coverage of every bench and seed in Verilator (outside CI)"
+	@echo "make coverage  line and branch coverage of every bench and seed, from the Verilator runs of make test"
+	@echo "make regress   the top bench's random test on the seeds of dv/tb/top_link/regress_seeds (outside CI)"
 	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make throughput  the top's throughput over 100,000 cycles (outside CI)"
@@ -66,7 +67,7 @@ help:
 	@echo "make gls       benches on the synthesized netlists, from X (outside CI)"
 	@echo "make pnr       layout at reduced sizes"
 
-OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) g++ shuf timeout
+OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format $(PYTHON) g++ shuf timeout
 
 check-tools:
 	@missing=""; \
@@ -126,16 +127,27 @@ TEST_PROBLEMS := $(if $(BENCHES),,--missing "no testbench in dv/tb") \
   $(foreach bench,$(filter-out $(BENCHES),$(BENCH_DIRS)),--missing "dv/tb/$(bench) has no bench.f") \
   $(foreach bench,$(BENCHES),$(if $(call bench_seeds,$(bench)),,--missing "dv/tb/$(bench) has no seeds"))
 RUN_RESULTS := $(foreach bench,$(BENCHES),$(foreach seed,$(call bench_seeds,$(bench)),$(foreach simulator,$(SIMULATORS),$(BUILD)/test/$(bench)/$(simulator)/$(seed))))
+VERILATOR_RUN_RESULTS := $(foreach bench,$(BENCHES),$(foreach seed,$(call bench_seeds,$(bench)),$(BUILD)/test/$(bench)/verilator/$(seed)))
 MODEL_TEST_RESULT := $(BUILD)/test/model_tests
+GENERATED_RESULTS := $(BUILD)/test/generated/soft_patterns
 
-test: $(RUN_RESULTS) $(MODEL_TEST_RESULT)
-	@$(PYTHON) scripts/summarize --known $(KNOWN_FAILURES) $(TEST_PROBLEMS) $(RUN_RESULTS) $(MODEL_TEST_RESULT)
+test: $(RUN_RESULTS) $(MODEL_TEST_RESULT) $(GENERATED_RESULTS)
+	@$(PYTHON) scripts/summarize --label test --known $(KNOWN_FAILURES) $(TEST_PROBLEMS) $(RUN_RESULTS) $(MODEL_TEST_RESULT) $(GENERATED_RESULTS)
+
+# Generated files are made again in the build folder and must equal the
+# committed copies byte for byte
+$(BUILD)/test/generated/soft_patterns: FORCE
+	@scripts/check --key generated:soft_patterns --out $@ -- \
+	  scripts/check_generated dv/tests/cases/soft_patterns.py $@.files dv/tests/cases
 
 $(BUILD)/test/%/prepare: FORCE
 	@scripts/check --key prepare:$* --out $@ -- scripts/run_bench prepare $* $(BUILD)/test/$*
 
+# Verilator test builds count line and branch coverage, so the runs leave the
+# data that make coverage merges
 $(BUILD)/test/%/verilator/build: $(BUILD)/test/%/prepare
-	@scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- scripts/run_bench build $* $(BUILD)/test/$*
+	@VERILATOR_COVERAGE=1 scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- \
+	  scripts/run_bench build $* $(BUILD)/test/$*
 
 # A run waits for its bench's prepare step, and in Verilator for its build
 run_bench = $(word 1,$(subst /, ,$(1)))
@@ -183,9 +195,21 @@ $(BUILD)/formal/%.result: FORCE
 	@scripts/check --key formal:$* --out $@ --timeout $(FORMAL_TIMEOUT) -- \
 	  sby -f -d $(BUILD)/formal/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
 
-# Line and branch coverage in Verilator over every bench and seed, outside CI
-coverage:
-	@scripts/coverage $(BUILD)/coverage
+# Line and branch coverage merged from the Verilator runs of make test
+COVERAGE_RESULT := $(BUILD)/coverage/result
+
+coverage: $(VERILATOR_RUN_RESULTS)
+	@scripts/coverage --out $(BUILD)/coverage --result $(COVERAGE_RESULT) --known $(KNOWN_FAILURES) \
+	  $(if $(BENCHES),,--missing "no testbench in dv/tb") $(VERILATOR_RUN_RESULTS)
+	@$(PYTHON) scripts/summarize --label coverage $(COVERAGE_RESULT)
+
+# The top bench's random test on the longer seed list, outside CI
+REGRESS_SEEDS := $(shell cat dv/tb/top_link/regress_seeds 2>/dev/null)
+REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS),$(foreach simulator,$(SIMULATORS),$(BUILD)/test/top_link/$(simulator)/$(seed)))
+
+regress: $(REGRESS_RESULTS)
+	@$(PYTHON) scripts/summarize --label regress --known $(KNOWN_FAILURES) \
+	  $(if $(REGRESS_SEEDS),,--missing "no seeds in dv/tb/top_link/regress_seeds") $(REGRESS_RESULTS)
 
 # Murphi models, outside CI, with each model's rumur options. Each runs to
 # exhaustion on one thread, with deadlock detection and its liveness property.
