@@ -131,7 +131,12 @@ VERILATOR_RUN_RESULTS := $(foreach bench,$(BENCHES),$(foreach seed,$(call bench_
 MODEL_TEST_RESULT := $(BUILD)/test/model_tests
 GENERATED_RESULTS := $(BUILD)/test/generated/soft_patterns
 
-test: $(RUN_RESULTS) $(MODEL_TEST_RESULT) $(GENERATED_RESULTS)
+# The large benches' Verilator builds come first, because most runs of
+# make test wait for them
+LARGE_BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb/*/verilator_options))))
+FIRST_BUILDS := $(foreach bench,$(filter $(BENCHES),$(LARGE_BENCHES)),$(BUILD)/test/$(bench)/verilator/build)
+
+test: $(FIRST_BUILDS) $(RUN_RESULTS) $(MODEL_TEST_RESULT) $(GENERATED_RESULTS)
 	@$(PYTHON) scripts/summarize --label test --known $(KNOWN_FAILURES) $(TEST_PROBLEMS) $(RUN_RESULTS) $(MODEL_TEST_RESULT) $(GENERATED_RESULTS)
 
 # Generated files are made again in the build folder and must equal the
