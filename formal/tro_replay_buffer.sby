@@ -1,0 +1,40 @@
+# Replay buffer at 4 data entries, PSN window of 64. The payload RAM is a
+# black box, because no property reads the payload.
+#
+# abc pdr did not close these properties, so they are bounded proofs from
+# reset: the bounded task checks every property to depth 12 in CI, and the
+# deep task to depth 14 in make formal-deep.
+[tasks]
+bounded
+deep
+cover
+
+[options]
+bounded: mode bmc
+bounded: depth 12
+deep: mode bmc
+deep: depth 14
+cover: mode cover
+cover: depth 10
+
+[engines]
+bounded: abc bmc3
+deep: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang tro_ram_sp.v tro_ram_sp_tile.v fakeram7_64x256.v tro_rb_window.v tro_replay_buffer.v tro_replay_buffer_props.sv --top tro_replay_buffer_props --blackboxed-module tro_ram_sp
+prep -top tro_replay_buffer_props
+# An index past the end of a vector reads X, which the proof lets take any value
+techmap -map +/techmap.v t:$shiftx
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+rtl/tro_defs.vh
+rtl/common/tro_ram_sp.v
+rtl/common/tro_ram_sp_tile.v
+dv/macros/fakeram7_64x256.v
+rtl/path/tro_rb_window.v
+rtl/path/tro_replay_buffer.v
+formal/tro_replay_buffer_props.sv
