@@ -1,5 +1,5 @@
 // Checker for tro_replay_buffer: data entry freeing, PSN window and data
-// entry invariants, and the handshakes of its ports.
+// entry invariants, the handshakes of its ports, and the formal properties.
 // Reset is synchronous, so properties are qualified with rst_n as sampled.
 `include "tro_defs.vh"
 
@@ -13,9 +13,13 @@ module tro_replay_buffer_chk #(
     input logic [               `TRO_PATH_ID_W-1:0] path_id,
     input logic                                     path_down,
     input logic                                     flush,
+    input logic                                     tx_epoch,
+    input logic [                   `TRO_PATHS-1:0] s_ack_valid,
+    input logic [        `TRO_PATHS*`TRO_REC_W-1:0] s_ack_rec,
     input logic                                     s_sent_valid,
     input logic                                     s_sent_new,
     input logic [                   `TRO_REF_W-1:0] s_sent_ref,
+    input logic [                  `TRO_DESC_W-1:0] s_sent_desc,
     input logic [                   `TRO_PSN_W-1:0] next_psn,
     input logic [                   `TRO_PSN_W-1:0] psn_low,
     input logic [                      ENTRY_W-1:0] free_entry,
@@ -29,10 +33,17 @@ module tro_replay_buffer_chk #(
     input logic [                   `TRO_REF_W-1:0] m_entry_ack_ref,
     input logic                                     m_entry_mark_valid,
     input logic [                   `TRO_REF_W-1:0] m_entry_mark_ref,
+    input logic [                   `TRO_PATHS-1:0] s_entry_ack_valid,
+    input logic [        `TRO_PATHS*`TRO_REF_W-1:0] s_entry_ack_ref,
+    input logic [                   `TRO_PATHS-1:0] s_entry_mark_valid,
+    input logic [        `TRO_PATHS*`TRO_REF_W-1:0] s_entry_mark_ref,
     input logic                                     m_replay_req,
     input logic [                   `TRO_REF_W-1:0] m_replay_ref,
     input logic [                  `TRO_DESC_W-1:0] m_replay_desc,
     input logic                                     m_replay_grant,
+    input logic                                     m_free_valid,
+    input logic [                  `TRO_DESC_W-1:0] m_free_desc,
+    input logic                                     stat_timeout,
     input logic                                     room_new,
     input logic                                     room_replay,
     input logic                                     window_empty,
@@ -291,6 +302,293 @@ module tro_replay_buffer_chk #(
   else $error("tro_replay_buffer: copy beat %0d of entry %0d out of range", s_copy_beat,
               s_copy_entry);
 
+
+  // Properties of the formal proof, checked on every data entry. A shadow
+  // model built from the ports alone keeps, for each entry, the flit it
+  // holds (live), the generation the contract gives it, and what the ports
+  // have shown of the flit's ACKs and marks since it was taken.
+  localparam int PsnW = `TRO_PSN_W;
+  localparam int RecW = `TRO_REC_W;
+  localparam int RefW = `TRO_REF_W;
+  localparam int Paths = `TRO_PATHS;
+  localparam int GrantWaitMax = 1;
+  localparam int ReplayBound = 5 + 3 * (ENTRIES - 1);
+  localparam int ReportBound = 8;
+
+  logic              model_live             [ENTRIES];
+  logic [  GenW-1:0] model_gen              [ENTRIES];
+  logic [`TRO_DESC_W-1:0] model_desc        [ENTRIES];
+  logic [  PsnW-1:0] local_psn              [ENTRIES];
+  logic              local_open             [ENTRIES];
+  logic              local_open_before      [ENTRIES];
+  logic              may_free               [ENTRIES];
+  logic              free_due               [ENTRIES];
+  logic              may_mark               [ENTRIES];
+  logic              mark_due               [ENTRIES];
+  logic              report_due             [ENTRIES];
+  logic [`TRO_DESC_W-1:0] report_desc       [ENTRIES];
+  int                mark_wait              [ENTRIES];
+  int                report_wait            [ENTRIES];
+  logic [       2:0] restart_seen;
+  int                grant_wait;
+
+  logic              restart_recent;
+  logic              replay_fair;
+  logic              local_replay;
+  logic [ENTRY_W-1:0] request_entry;
+  logic [ENTRIES-1:0] taken;
+  logic [ENTRIES-1:0] granted;
+  logic [ENTRIES-1:0] covered;
+  logic [ENTRIES-1:0] naked;
+  logic [ENTRIES-1:0] event_ack;
+  logic [ENTRIES-1:0] event_mark;
+  logic [ENTRIES-1:0] report_owed_hit;
+  logic [ENTRIES-1:0] report_live_hit;
+  logic              report_known;
+  logic              reuse_acked;
+  logic              all_free_acked;
+  logic              replay_marked;
+
+  // A record covers PSN x when its map bit for x is carried and set, or x is
+  // older than its base
+  function automatic logic record_covers(input logic [RecW-1:0] record,
+                                         input logic [PsnW-1:0] psn, input logic epoch);
+    logic [PsnW-1:0] offset;
+    logic [PsnW-1:0] behind;
+    logic [63:0] map;
+    logic [63:0] mask;
+    offset = psn - record[`TRO_REC_BASE];
+    behind = record[`TRO_REC_BASE] - psn;
+    map = record[`TRO_REC_MAP];
+    mask = record[`TRO_REC_MASK];
+    return (record[`TRO_REC_EPOCH] == epoch) &&
+        ((!offset[PsnW-1] && map[offset[5:0]] && mask[offset[5:0]]) ||
+         ((behind != '0) && (int'(behind) <= 64)));
+  endfunction
+
+  assign restart_recent = restart || (|restart_seen);
+  assign request_entry = ENTRY_W'(m_replay_ref[`TRO_REF_ENTRY]);
+  assign local_replay = m_replay_grant && s_sent_valid && !s_sent_new &&
+      (s_sent_ref[`TRO_REF_PATH] == path_id);
+  assign replay_fair = !(m_replay_req && !m_replay_grant && (grant_wait >= GrantWaitMax));
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      taken[entry] = s_sent_valid && s_sent_new && (free_entry == ENTRY_W'(entry));
+      granted[entry] = m_replay_grant && m_replay_req && (request_entry == ENTRY_W'(entry));
+      covered[entry] = 1'b0;
+      naked[entry] = 1'b0;
+      event_ack[entry] = 1'b0;
+      event_mark[entry] = 1'b0;
+      for (int port = 0; port < Paths; port++) begin
+        logic [RecW-1:0] record;
+        logic [RefW-1:0] ack_ref;
+        logic [RefW-1:0] mark_ref;
+        record = s_ack_rec[port*RecW+:RecW];
+        ack_ref = s_entry_ack_ref[port*RefW+:RefW];
+        mark_ref = s_entry_mark_ref[port*RefW+:RefW];
+        if (s_ack_valid[port] && local_open[entry] &&
+            record_covers(record, local_psn[entry], tx_epoch)) begin
+          covered[entry] = 1'b1;
+        end
+        if (s_ack_valid[port] && local_open[entry] && (record[`TRO_REC_EPOCH] == tx_epoch) &&
+            record[`TRO_REC_NAK] && (record[`TRO_REC_BASE] == local_psn[entry])) begin
+          naked[entry] = 1'b1;
+        end
+        if (s_entry_ack_valid[port] && (ack_ref[`TRO_REF_PATH] == path_id) &&
+            (int'(ack_ref[`TRO_REF_ENTRY]) == entry) && (ack_ref[`TRO_REF_GEN] == model_gen[entry])) begin
+          event_ack[entry] = 1'b1;
+        end
+        if (s_entry_mark_valid[port] && (mark_ref[`TRO_REF_PATH] == path_id) &&
+            (int'(mark_ref[`TRO_REF_ENTRY]) == entry) &&
+            (mark_ref[`TRO_REF_GEN] == model_gen[entry])) begin
+          event_mark[entry] = 1'b1;
+        end
+      end
+      report_owed_hit[entry] = m_free_valid && report_due[entry] &&
+          (report_desc[entry] == m_free_desc);
+      report_live_hit[entry] = m_free_valid && !(|report_owed_hit) && model_live[entry] &&
+          may_free[entry] && (model_desc[entry] == m_free_desc);
+    end
+
+    report_known = !m_free_valid || (|report_owed_hit) || (|report_live_hit);
+    reuse_acked = !(s_sent_valid && s_sent_new) || !model_live[free_entry] ||
+        may_free[free_entry];
+    all_free_acked = 1'b1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (model_live[entry] && !may_free[entry]) all_free_acked = 1'b0;
+    end
+    replay_marked = !m_replay_req || ((m_replay_ref[`TRO_REF_PATH] == path_id) &&
+        (int'(m_replay_ref[`TRO_REF_ENTRY]) < ENTRIES) && model_live[request_entry] &&
+        may_mark[request_entry] && (m_replay_ref[`TRO_REF_GEN] == model_gen[request_entry]) &&
+        (m_replay_desc == model_desc[request_entry]));
+  end
+
+  // Shadow update: ACKs and marks, a grant, the free report, a flush and a
+  // new flit, in that order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_seen <= '0;
+      grant_wait   <= 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        model_live[entry] <= 1'b0;
+        model_gen[entry] <= '0;
+        local_open[entry] <= 1'b0;
+        local_open_before[entry] <= 1'b0;
+        may_free[entry] <= 1'b0;
+        free_due[entry] <= 1'b0;
+        may_mark[entry] <= 1'b0;
+        mark_due[entry] <= 1'b0;
+        report_due[entry] <= 1'b0;
+        mark_wait[entry] <= 0;
+        report_wait[entry] <= 0;
+      end
+    end else begin
+      restart_seen <= {restart_seen[1:0], restart || path_down};
+      grant_wait   <= (!m_replay_req || m_replay_grant) ? 0 : grant_wait + 1;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic live;
+        logic [GenW-1:0] generation;
+        logic open_now;
+        logic free_ok;
+        logic free_owed;
+        logic mark_ok;
+        logic mark_owed;
+        logic owed;
+        logic request_shown;
+
+        live = model_live[entry];
+        generation = model_gen[entry];
+        open_now = local_open[entry];
+        free_ok = may_free[entry];
+        free_owed = free_due[entry];
+        mark_ok = may_mark[entry];
+        mark_owed = mark_due[entry];
+        owed = report_due[entry];
+        request_shown = m_replay_req && (request_entry == ENTRY_W'(entry));
+
+        if (live) begin
+          if (covered[entry] || event_ack[entry]) free_ok = 1'b1;
+          if (event_ack[entry]) free_owed = 1'b1;
+          if (naked[entry] || event_mark[entry] ||
+              ((stat_timeout || restart_recent || path_down) && open_now)) begin
+            mark_ok = 1'b1;
+          end
+          if (!free_ok && ((naked[entry] && open_now) || event_mark[entry] ||
+                           (stat_timeout && local_open_before[entry]) ||
+                           ((restart || path_down) && open_now))) begin
+            mark_owed = 1'b1;
+          end
+        end
+        if ((stat_timeout && local_open_before[entry]) || restart_seen[2]) open_now = 1'b0;
+
+        if (granted[entry]) begin
+          open_now = local_replay;
+          mark_ok = 1'b0;
+          mark_owed = 1'b0;
+          local_psn[entry] <= next_psn;
+        end
+
+        if (report_owed_hit[entry]) begin
+          owed = 1'b0;
+        end else if (report_live_hit[entry]) begin
+          live = 1'b0;
+          generation = generation + 1'b1;
+        end
+
+        if (flush) begin
+          if (live) generation = generation + 1'b1;
+          live = 1'b0;
+          open_now = 1'b0;
+          free_owed = 1'b0;
+          mark_ok = 1'b0;
+          mark_owed = 1'b0;
+          owed = 1'b0;
+        end
+
+        if (taken[entry]) begin
+          if (live) begin
+            owed = 1'b1;
+            report_desc[entry] <= model_desc[entry];
+            generation = generation + 1'b1;
+          end
+          live = 1'b1;
+          open_now = 1'b1;
+          free_ok = 1'b0;
+          free_owed = 1'b0;
+          mark_ok = 1'b0;
+          mark_owed = 1'b0;
+          local_psn[entry] <= next_psn;
+          model_desc[entry] <= s_sent_desc;
+        end
+        if (!live) free_ok = 1'b0;
+
+        model_live[entry] <= live;
+        model_gen[entry] <= generation;
+        local_open[entry] <= open_now;
+        local_open_before[entry] <= local_open[entry] && !granted[entry] && !taken[entry];
+        may_free[entry] <= free_ok;
+        free_due[entry] <= free_owed && live;
+        may_mark[entry] <= mark_ok;
+        mark_due[entry] <= mark_owed && !free_ok;
+        report_due[entry] <= owed;
+
+        // An unfair grant wait starts the count again, as the proof assumes
+        // every request is granted within GrantWaitMax cycles
+        if (!mark_due[entry] || may_free[entry] || request_shown || flush || !replay_fair) begin
+          mark_wait[entry] <= 0;
+        end else begin
+          mark_wait[entry] <= mark_wait[entry] + 1;
+        end
+        if (!(free_due[entry] || report_due[entry]) || report_live_hit[entry] ||
+            report_owed_hit[entry] || flush) begin
+          report_wait[entry] <= 0;
+        end else begin
+          report_wait[entry] <= report_wait[entry] + 1;
+        end
+      end
+    end
+  end
+
+  // A flit taken outside a restart gets the next PSN
+  a_sent_recorded :
+  assert property (@(posedge clk) rst_n && s_sent_valid |=> !rst_n || (next_psn == $past(
+      next_psn
+  ) + 1'b1))
+  else $error("tro_replay_buffer: flit taken at PSN %0d not recorded", $past(next_psn));
+
+  // No loss: an entry goes to a new flit, is reported free, or shows as free
+  // only after an ACK of its flit or a flush
+  a_reuse_acked :
+  assert property (@(posedge clk) rst_n && s_sent_valid && s_sent_new |-> reuse_acked)
+  else $error("tro_replay_buffer: entry %0d reused before an ACK of its flit", free_entry);
+
+  a_report_acked :
+  assert property (@(posedge clk) rst_n && m_free_valid |-> report_known)
+  else $error("tro_replay_buffer: free report %h for no ACKed flit", m_free_desc);
+
+  a_entries_free_acked :
+  assert property (@(posedge clk) rst_n && entries_free |-> all_free_acked)
+  else $error("tro_replay_buffer: entries_free with a flit still unACKed");
+
+  // No duplication: a replay is requested only for a held flit after a mark,
+  // with its generation and descriptor
+  a_replay_marked :
+  assert property (@(posedge clk) rst_n && m_replay_req |-> replay_marked)
+  else $error("tro_replay_buffer: replay request %h for an entry not marked", m_replay_ref);
+
+  // Bounded progress: a marked flit is requested, and a freed flit reported
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_port_progress
+    a_replay_progress :
+    assert property (@(posedge clk) rst_n |-> mark_wait[entry] < ReplayBound)
+    else $error("tro_replay_buffer: marked entry %0d waited %0d cycles", entry, mark_wait[entry]);
+
+    a_report_progress :
+    assert property (@(posedge clk) rst_n |-> report_wait[entry] < ReportBound)
+    else $error("tro_replay_buffer: free of entry %0d unreported for %0d cycles", entry,
+                report_wait[entry]);
+  end
+
 endmodule
 
 bind tro_replay_buffer tro_replay_buffer_chk #(
@@ -303,9 +601,13 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .path_id           (path_id),
     .path_down         (path_down),
     .flush             (flush),
+    .tx_epoch          (tx_epoch),
+    .s_ack_valid       (s_ack_valid),
+    .s_ack_rec         (s_ack_rec),
     .s_sent_valid      (s_sent_valid),
     .s_sent_new        (s_sent_new),
     .s_sent_ref        (s_sent_ref),
+    .s_sent_desc       (s_sent_desc),
     .next_psn          (next_psn),
     .psn_low           (psn_low),
     .free_entry        (free_entry),
@@ -319,10 +621,17 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .m_entry_ack_ref   (m_entry_ack_ref),
     .m_entry_mark_valid(m_entry_mark_valid),
     .m_entry_mark_ref  (m_entry_mark_ref),
+    .s_entry_ack_valid (s_entry_ack_valid),
+    .s_entry_ack_ref   (s_entry_ack_ref),
+    .s_entry_mark_valid(s_entry_mark_valid),
+    .s_entry_mark_ref  (s_entry_mark_ref),
     .m_replay_req      (m_replay_req),
     .m_replay_ref      (m_replay_ref),
     .m_replay_desc     (m_replay_desc),
     .m_replay_grant    (m_replay_grant),
+    .m_free_valid      (m_free_valid),
+    .m_free_desc       (m_free_desc),
+    .stat_timeout      (stat_timeout),
     .room_new          (room_new),
     .room_replay       (room_replay),
     .window_empty      (window_empty),
