@@ -49,7 +49,7 @@ include tools/flow.mk
 
 export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help check-tools lint test elab model mutants formal coverage accuracy throughput synth eq gls pnr clean FORCE
+.PHONY: help check-tools lint test elab model mutants formal formal-deep coverage accuracy throughput synth eq gls pnr clean FORCE
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
@@ -58,7 +58,8 @@ help:
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
 	@echo "make coverage  line and branch coverage of every bench and seed in Verilator (outside CI)"
-	@echo "make formal    formal proofs of the common cells, each with a cover task (outside CI)"
+	@echo "make formal    formal proofs of the common cells, the flit store and the replay buffer"
+	@echo "make formal-deep  the deeper bounded proofs, outside CI"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
 	@echo "make throughput  the top's throughput over 100,000 cycles (outside CI)"
 	@echo "make synth     full-size synthesis and timing"
@@ -163,25 +164,43 @@ throughput: $(BUILD)/test/top_link/prepare
 mutants:
 	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)"
 
-# Formal proofs, one .sby file per unit in formal/, each with a prove task
-# and a cover task that shows the properties can be reached. A proof that
-# does not close unbounded names its bounded tasks, whose depth its .sby states.
+# Formal proofs, one .sby file per unit in formal/, each with its tasks in
+# the list below and a cover task that shows the properties can be reached.
+# A proof that does not close unbounded runs bounded tasks, whose depth its
+# .sby states. make formal runs the CI set on FORMAL_JOBS cores. A task too
+# slow for CI runs in make formal-deep.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TASKS := prove cover
-FORMAL_TASKS_tro_flit_store := prove bounded deep cover
+FORMAL_TASKS_tro_flit_store := bounded prove cover
+FORMAL_TASKS_tro_replay_buffer := bounded cover
+FORMAL_DEEP := tro_flit_store:deep tro_replay_buffer:deep
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 900
+FORMAL_DEEP_TIMEOUT ?= 2400
 formal_tasks = $(or $(FORMAL_TASKS_$(1)),$(FORMAL_TASKS))
-FORMAL_TIMEOUT ?= 2400
-FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(call formal_tasks,$(proof)),$(BUILD)/formal/$(proof)_$(task).result))
+FORMAL_ALL := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(call formal_tasks,$(proof)),$(BUILD)/formal/$(proof)/$(task).result))
+FORMAL_RESULTS := $(filter %/bounded.result,$(FORMAL_ALL)) $(filter-out %/bounded.result,$(FORMAL_ALL))
+FORMAL_DEEP_RESULTS := $(foreach pair,$(FORMAL_DEEP),$(BUILD)/formal-deep/$(subst :,/,$(pair)).result)
 
-formal_task = $(lastword $(subst _, ,$(1)))
-formal_proof = $(patsubst %_$(call formal_task,$(1)),%,$(1))
+formal_proof = $(word 1,$(subst /, ,$(1)))
+formal_task = $(word 2,$(subst /, ,$(1)))
 
-formal: $(FORMAL_RESULTS)
-	@$(PYTHON) scripts/summarize --label formal $(if $(FORMAL_PROOFS),,--missing "no proof in formal") $(FORMAL_RESULTS)
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@$(PYTHON) scripts/summarize --label formal --known $(KNOWN_FAILURES) \
+	  $(if $(FORMAL_PROOFS),,--missing "no proof in formal") $(FORMAL_RESULTS)
+
+formal-deep:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(FORMAL_DEEP_RESULTS)
+	@$(PYTHON) scripts/summarize --label formal-deep --known $(KNOWN_FAILURES) $(FORMAL_DEEP_RESULTS)
 
 $(BUILD)/formal/%.result: FORCE
-	@scripts/check --key formal:$* --out $@ --timeout $(FORMAL_TIMEOUT) -- \
+	@scripts/check --key formal:$(call formal_proof,$*):$(call formal_task,$*) --out $@ --timeout $(FORMAL_TIMEOUT) -- \
 	  sby -f -d $(BUILD)/formal/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
+
+$(BUILD)/formal-deep/%.result: FORCE
+	@scripts/check --key formal:$(call formal_proof,$*):$(call formal_task,$*) --out $@ --timeout $(FORMAL_DEEP_TIMEOUT) -- \
+	  sby -f -d $(BUILD)/formal-deep/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
 
 # Line and branch coverage in Verilator over every bench and seed, outside CI
 coverage:

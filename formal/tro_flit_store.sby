@@ -5,8 +5,8 @@
 # in 15 minutes of abc pdr, so the prove task drops them. They are bounded
 # proofs only, from reset: the bounded task checks every property to depth 14,
 # and the deep task checks the watched outcome and the release bound to depth 24.
-# The deep task takes about 19 minutes, within the time limit that make formal
-# gives each task.
+# The deep task takes about 19 minutes, so it runs in make formal-deep and
+# not in CI.
 [tasks]
 prove
 bounded
