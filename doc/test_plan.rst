@@ -102,9 +102,10 @@ planned, and its status changes as the tests land.
        indices and state codes of ``sw/tro_regs.h`` against the register
        map of the interface specification
    * - Formal proofs
-     - runs outside CI
-     - Flit store at 16 slots and a window of 4 (``make formal``); the
-       replay buffer is planned
+     - runs
+     - FIFO, arbiter, flit store at 16 slots and a window of 4, replay
+       buffer at 4 data entries (``make formal``), and the deeper bounded
+       tasks outside CI (``make formal-deep``)
    * - Mutation table
      - runs
      - Rows of the common cells, adapter, encoder, hard decoder, register
@@ -407,12 +408,12 @@ property reads the payload.
 
 Only the slot range closes as an unbounded proof. The other properties did
 not close in 15 minutes of PDR, so they stand as bounded proofs from reset.
-``make formal`` runs the prove task (PDR) and the cover task, which reaches
-every outcome of the watched commit, a release of the watched flit, a slot
-read back and a release that waited four cycles. The bounded proofs run as
-``make $(BUILD)/formal/tro_flit_store_bounded.result`` (every property,
-depth 14) and ``make $(BUILD)/formal/tro_flit_store_deep.result``
-(outcome and release bound, depth 24).
+``make formal`` runs the prove task (PDR), the bounded task (every property
+to depth 14) and the cover task, which reaches every outcome of the watched
+commit, a release of the watched flit, a slot read back and a release that
+waited four cycles. ``make formal-deep`` runs the deep task, which takes the
+watched outcome and the release bound to depth 24 in about 19 minutes, too
+long for CI.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +476,93 @@ unrouted flits included, and the flit store bench runs them in both
 simulators. There the progress bound is four cycles per bundle and VC, and
 a wait is not counted while ready stays low for longer or an initialization
 or timeout holds the release.
+
+Replay buffer proof
+~~~~~~~~~~~~~~~~~~~
+
+The replay buffer is proved with 4 data entries, built from the same RTL, and
+its full PSN window of 64. The harness plays link transmit, the multipath
+scheduler, two link receive ports and two other paths, and keeps a shadow
+of each data entry built from the ports alone: whether the entry holds a
+flit, the generation the contract gives it, the PSN of the flit's current
+transmission on this path, and what the ports have shown since the flit was
+taken. An ACK is a record of the transmit epoch whose map bit covers that
+PSN or whose base has passed it, or an ACK event from another path with the
+entry's generation. A mark is a NAK of that PSN, a timer expiry or restart
+while it is open, or a mark event of the entry's generation. New flits carry
+their entry and a count of the flits the entry has held in their
+descriptor, so every free report names one flit. The payload RAM is a black
+box.
+
+PDR did not close these properties in the time we gave it, so they stand as
+bounded proofs from reset. ``make formal`` runs the bounded task to depth 12
+and the cover task, and ``make formal-deep`` runs the deep task to depth 14.
+The cover task reaches a reuse after an ACK, free reports before and after
+reuse, replays on this path and elsewhere, marks by NAK, event, timeout,
+path down and standby, all four entries in use and a flush of live entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Result
+   * - ``a_reuse_acked``
+     - A data entry goes to a new flit only after an ACK of the flit it
+       holds, or a flush
+     - Bounded, depth 14
+   * - ``a_report_acked``
+     - A free report names a flit that was ACKed, once
+     - Bounded, depth 14
+   * - ``a_entries_free_acked``
+     - ``entries_free`` rises only when every flit held was ACKed
+     - Bounded, depth 14
+   * - ``a_replay_marked``
+     - A replay request names a held flit, with its current generation and
+       descriptor, and comes only after a mark since the flit was last
+       granted
+     - Bounded, depth 14
+   * - ``a_replay_progress``
+     - A marked flit that was not ACKed is requested within 12 cycles,
+       while every request is granted within 2 cycles
+     - Bounded, depth 14
+   * - ``a_report_progress``
+     - A flit freed by an ACK event is reported within 8 cycles
+     - Bounded, depth 14
+   * - ``a_sent_recorded``
+     - A flit taken outside a restart gets the next PSN
+     - Bounded, depth 14
+
+The first three properties together say that no flit is lost: its data entry
+is freed only by an ACK of one of its own transmissions with a matching
+generation. The fourth says that no flit is replayed twice for one mark.
+
+The proof assumes the following of its environment:
+
+- Reset is applied in the first cycle and may come again at any time.
+  Path down comes with restart, every restart inverts the transmit epoch,
+  and for three cycles after a restart ends no flit is sent and no record of
+  the new epoch arrives. The restart exchange takes far longer than that.
+- Link transmit sends a new flit only with ``room_new`` and a replay only
+  with ``room_replay``, never during restart. A replay of this path's entry
+  is sent here in the cycle of its grant, and any other replay carries
+  another path's reference.
+- Every replay request is granted within 2 cycles, here or on another path.
+- Another path sends exactly one ACK or mark event for each replay it was
+  granted, with the reference it got. Events of the two generations before
+  the current one may come at any time, and events for other paths' entries
+  are free.
+- ACK records are free on two ports, with maps of 8 PSNs from their base,
+  more than a run of depth 14 can send. The other six ports and the RAM
+  traffic are idle or free.
+- The replay timer limit is 10 cycles.
+
+The checker of the replay buffer carries the same properties as concurrent
+assertions over every data entry, with all eight record and event ports, and
+they run in the replay buffer bench (32 and 4 entries) and in the top bench.
+There a wait for a replay request is not counted after a request has waited
+more than 2 cycles for its grant.
 
 Known issues
 ------------
