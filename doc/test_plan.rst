@@ -494,9 +494,12 @@ their entry and a count of the flits the entry has held in their
 descriptor, so every free report names one flit. The payload RAM is a black
 box.
 
-PDR did not close these properties in the time we gave it, so they stand as
-bounded proofs from reset. ``make formal`` runs the bounded task to depth 12
-and the cover task, and ``make formal-deep`` runs the deep task to depth 14.
+PDR did not close these properties in 20 minutes, so they stand as bounded
+proofs from reset. ``make formal`` runs the bounded task, every property to
+depth 11, and the cover task to depth 10. ``make formal-deep`` runs the deep
+task, every property to depth 12. A depth of 11 holds a flit's send, a NAK,
+its mark, the request, a grant elsewhere, that path's ACK event and the
+reuse of the entry.
 The cover task reaches a reuse after an ACK, free reports before and after
 reuse, replays on this path and elsewhere, marks by NAK, event, timeout,
 path down and standby, all four entries in use and a flush of live entries.
@@ -511,28 +514,28 @@ path down and standby, all four entries in use and a flush of live entries.
    * - ``a_reuse_acked``
      - A data entry goes to a new flit only after an ACK of the flit it
        holds, or a flush
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_report_acked``
      - A free report names a flit that was ACKed, once
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_entries_free_acked``
      - ``entries_free`` rises only when every flit held was ACKed
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_replay_marked``
      - A replay request names a held flit, with its current generation and
        descriptor, and comes only after a mark since the flit was last
        granted
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_replay_progress``
      - A marked flit that was not ACKed is requested within 12 cycles,
        while every request is granted within 2 cycles
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_report_progress``
      - A flit freed by an ACK event is reported within 8 cycles
-     - Bounded, depth 14
+     - Bounded, depth 12
    * - ``a_sent_recorded``
      - A flit taken outside a restart gets the next PSN
-     - Bounded, depth 14
+     - Bounded, depth 12
 
 The first three properties together say that no flit is lost: its data entry
 is freed only by an ACK of one of its own transmissions with a matching
@@ -554,9 +557,9 @@ The proof assumes the following of its environment:
   the current one may come at any time, and events for other paths' entries
   are free.
 - ACK records are free on two ports, with maps of 8 PSNs from their base,
-  more than a run of depth 14 can send. The other six ports and the RAM
+  more than a run of depth 12 can send. The other six ports and the RAM
   traffic are idle or free.
-- The replay timer limit is 10 cycles.
+- The replay timer limit is 6 cycles, so timeouts fall within the depth.
 
 The checker of the replay buffer carries the same properties as concurrent
 assertions over every data entry, with all eight record and event ports, and

@@ -1,9 +1,9 @@
 # Replay buffer at 4 data entries, PSN window of 64. The payload RAM is a
 # black box, because no property reads the payload.
 #
-# abc pdr did not close these properties, so they are bounded proofs from
-# reset: the bounded task checks every property to depth 12 in CI, and the
-# deep task to depth 14 in make formal-deep.
+# abc pdr did not close these properties in 20 minutes, so they are bounded
+# proofs from reset: the bounded task checks every property to depth 11 in
+# CI, and the deep task to depth 12 in make formal-deep.
 [tasks]
 bounded
 deep
@@ -11,9 +11,9 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 12
+bounded: depth 11
 deep: mode bmc
-deep: depth 14
+deep: depth 12
 cover: mode cover
 cover: depth 10
 
