@@ -4,7 +4,8 @@
 
 // Path p of the model sits at bundle position position_cfg[p]. It decodes on
 // hard bits only. It drains, parks and wakes its paths with the block as
-// leader or follower, and its own PHY power is a delay before a woken path sends.
+// leader or follower, and its own PHY power is a delay, drawn per wake, before
+// a woken path sends.
 module tro_link_partner_bfm
   import tro_partner_codec_pkg::*;
 #(
@@ -302,8 +303,23 @@ module tro_link_partner_bfm
   int down_timeouts = 4;
   int weight_active = 16;
   int weight_degraded = 1;
-  int power_delay = 20;
+  int backlog_limit = 64;
+  int silence_limit = 512;
   bit leader = 1'b0;
+
+  // Own PHY power-up time, drawn from this range at every wake
+  int power_delay_min = 20;
+  int power_delay_max = 20;
+
+  // Flits the source may queue here, raised by tests that build a backlog
+  int send_queue_limit = SEND_QUEUE_LIMIT;
+
+  // Test hook: drains started and cancelled in turn on one path until the
+  // change counter has moved churn_steps times
+  int churn_path = 0;
+  int churn_steps = 0;
+  bit churn_active = 1'b0;
+  logic [`TRO_LS_COUNTER_W-1:0] churn_counter;
 
   // Drain progress of an up path
   localparam int PARK_NONE = 0;
@@ -321,6 +337,10 @@ module tro_link_partner_bfm
   bit drained_counter_valid[PATHS];
   longint drained_shown[PATHS];
   int power_wait[PATHS];
+  logic [PATHS-1:0] rx_lock;
+  int silence_count[PATHS];
+  int silences[PATHS];
+  int backlog_wakes;
   int new_flit_skips[PATHS];
   int timeout_run[PATHS];
   int stale_records;
@@ -613,6 +633,8 @@ module tro_link_partner_bfm
       partner_park_seen[p] = 1'b0;
       drained_shown[p] = -1;
       power_wait[p] = 0;
+      silence_count[p] = 0;
+      silences[p] = 0;
       new_flit_skips[p] = 0;
       timeout_run[p] = 0;
       forget_recent_low(p, psn_low[p]);
@@ -634,6 +656,10 @@ module tro_link_partner_bfm
       stored_at[vc][b] = -1;
     end
     stale_records = 0;
+    backlog_wakes = 0;
+    churn_steps = 0;
+    churn_active = 1'b0;
+    churn_counter = '0;
     window_flits = 0;
     low_windows = 0;
     load_is_high = 1'b0;
@@ -666,14 +692,16 @@ module tro_link_partner_bfm
     $display("%s: cycle %0d path %0d cancels its drain: %s", name, cycle, p, why);
   endtask
 
-  // The window is empty, so only control flits are cut short
+  // The window is empty, so only a control flit can be on the line. Its
+  // block is finished before the PHY powers down, so the block never sees
+  // half a block from a parking partner.
   task automatic enter_standby(input int p);
     mode[p] = MODE_STANDBY;
     park_state[p] = PARK_NONE;
     timer_running[p] = 1'b0;
     rx_accepted[p] = 1'b0;
     clear_receive_window(p);
-    restart_stream(p);
+    if (tx_position[p] == 0 || !tx_block_valid[p]) restart_stream(p);
     parks[p]++;
     parked_at[p] = cycle;
     $display("%s: cycle %0d path %0d parks", name, cycle, p);
@@ -688,7 +716,8 @@ module tro_link_partner_bfm
     partner_restart_on_path[p] = 1'b0;
     next_psn[p] = '0;
     psn_low[p] = '0;
-    power_wait[p] = power_delay;
+    power_wait[p] = power_delay_max > power_delay_min ?
+        $urandom_range(power_delay_max, power_delay_min) : power_delay_min;
     forget_recent_low(p, psn_low[p]);
     wakes[p]++;
     woken_at[p] = cycle;
@@ -738,6 +767,18 @@ module tro_link_partner_bfm
     for (p = 0; p < path_total; p++) begin
       follow_health(p);
       if (power_wait[p] != 0) power_wait[p]--;
+
+      // Receive silence: lock kept but no block passes the flit check
+      if (!rx_lock[p] || mode[p] == MODE_STANDBY || !path_enable[p]) silence_count[p] = 0;
+      else silence_count[p]++;
+      if (silence_count[p] >= silence_limit) begin
+        silence_count[p] = 0;
+        if (mode[p] == MODE_UP) begin
+          silences[p]++;
+          $display("%s: cycle %0d path %0d goes down: receive silence", name, cycle, p);
+          go_down(p);
+        end
+      end
 
       // A path whose figure or replay timer says it is lost goes down
       if (mode[p] == MODE_UP &&
@@ -789,6 +830,32 @@ module tro_link_partner_bfm
         start_drain(p);
         low_windows = 0;
       end
+    end
+
+    // A backlog over the limit wakes the healthiest parked path and cancels drains
+    if (request_queue.size() + response_queue.size() > backlog_limit) begin
+      p = parked_to_wake();
+      if (p != NO_PATH && !any_waking()) begin
+        backlog_wakes++;
+        wake_path(p, "backlog");
+      end
+      for (int q = 0; q < path_total; q++)
+        if (mode[q] == MODE_UP && park_state[q] != PARK_NONE) cancel_drain(q, "backlog");
+    end
+
+    // Churn hook: counter steps are counted as they go out, and the churn
+    // ends with the path draining
+    if (ls_counter != churn_counter) begin
+      churn_counter = ls_counter;
+      if (churn_steps != 0) churn_steps--;
+    end
+    if (churn_active && churn_steps == 0 && park_state[churn_path] != PARK_NONE &&
+        ls_fields == wanted_fields())
+      churn_active = 1'b0;
+    if (churn_active && mode[churn_path] == MODE_UP && ls_fields == wanted_fields() &&
+        cycle - ls_last_bump >= longint'(LS_HOLD)) begin
+      if (park_state[churn_path] == PARK_NONE) start_drain(churn_path);
+      else cancel_drain(churn_path, "churn");
     end
 
     // Every parked path wakes when the last usable one is lost
@@ -1235,6 +1302,7 @@ module tro_link_partner_bfm
       crc_errors++;
       return;
     end
+    silence_count[p] = 0;
     if (mode[p] == MODE_OFF) return;
     if (trace)
       $display(
@@ -1716,7 +1784,7 @@ module tro_link_partner_bfm
     valid = 1'b0;
     beat  = '0;
     if (!path_enable[p]) return;
-    if (mode[p] == MODE_STANDBY || power_wait[p] != 0) begin
+    if (power_wait[p] != 0 || (mode[p] == MODE_STANDBY && (tx_position[p] == 0 || !tx_block_valid[p]))) begin
       restart_stream(p);
       return;
     end
@@ -1732,6 +1800,10 @@ module tro_link_partner_bfm
       tx_position[p] = (tx_position[p] + 1) % PERIOD;
     end
 
+    if (mode[p] == MODE_STANDBY && !tx_block_valid[p]) begin
+      restart_stream(p);
+      return;
+    end
     if (tx_position[p] == 0) begin
       beat = MARKER_BEAT;
     end else begin
@@ -1767,6 +1839,14 @@ module tro_link_partner_bfm
     loss_requests.push_back(loss);
   endtask
 
+  // The bundle starts again from BSN 0 here, as after a bundle timeout, while
+  // its paths stay up
+  task automatic request_initialization();
+    initialize_bundle();
+    requesting = 1'b1;
+    answering  = 1'b0;
+  endtask
+
   task automatic force_restart(input int p);
     if (mode[p] == MODE_UP) go_down(p);
   endtask
@@ -1799,7 +1879,6 @@ module tro_link_partner_bfm
 
   logic [PATHS-1:0] blk_valid;
   logic [PATHS*BLOCK_W-1:0] blk_data;
-  logic [PATHS-1:0] rx_lock;
   logic [PATHS-1:0] rx_lock_seen;
 
   for (genvar p = 0; p < PATHS; p++) begin : g_rx
@@ -1864,8 +1943,8 @@ module tro_link_partner_bfm
         m_tx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W] <= beat;
       end
 
-      s_flit_ready <= request_queue.size() < SEND_QUEUE_LIMIT &&
-          response_queue.size() < SEND_QUEUE_LIMIT;
+      s_flit_ready <= request_queue.size() < send_queue_limit &&
+          response_queue.size() < send_queue_limit;
 
       m_deliver_valid <= 1'b0;
       if (deliver_queue.size() != 0) begin

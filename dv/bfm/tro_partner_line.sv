@@ -21,7 +21,16 @@ module tro_partner_line (
   longint bit_errors = 0;
   longint beats = 0;
 
+  localparam logic [`TRO_BEAT_W-1:0] MARKER_BEAT = {
+    `TRO_AM_LANE3, `TRO_AM_LANE2, `TRO_AM_LANE1, `TRO_AM_LANE0
+  };
+
+  // A muted line zeroes every beat but the markers, so the receiver keeps
+  // lock and no block passes its flit check
+  bit mute = 1'b0;
+
   logic [`TRO_BEAT_W-1:0] flip;
+  logic [`TRO_BEAT_W-1:0] line_flip;
   logic [`TRO_BEAT_REL_W-1:0] rel;
   int beat_index = 0;
   longint bits_to_next_error = -1;
@@ -32,7 +41,7 @@ module tro_partner_line (
       .s_tx_valid     (s_tx_valid),
       .s_tx_ready     (s_tx_ready),
       .s_tx_data      (s_tx_data),
-      .s_tx_flip      (flip),
+      .s_tx_flip      (line_flip),
       .s_tx_rel       (rel),
       .s_tx_index     (beat_index),
       .m_rx_valid     (m_rx_valid),
@@ -84,6 +93,8 @@ module tro_partner_line (
     flip <= next_flip;
     rel  <= next_rel;
   endtask
+
+  assign line_flip = mute && s_tx_data != MARKER_BEAT ? s_tx_data : flip;
 
   initial begin
     flip = '0;
