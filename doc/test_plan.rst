@@ -96,6 +96,14 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
+   * - Closure tests at the top (``top_link`` seeds 80 to 94)
+     - runs
+     - Soft commits across a bundle stop, receive silence both ways,
+       link-state words withheld across many counter steps, wakes asked
+       for by either end with slow PHY power, the new status registers
+       under traffic, and replay path choice by health. Seeds whose
+       feature is not built yet fail and are listed in
+       ``dv/known_failures``.
    * - Register header (``dv/model/tests/test_register_header.py``)
      - runs
      - Addresses, reset values, field positions, interrupt bits, counter
@@ -255,6 +263,133 @@ and checks memory traffic. An APB bus-functional model programs the block.
      - Design started from a random state, then reset
      - Every control output known after reset
 
+Closure tests
+~~~~~~~~~~~~~
+
+These tests follow the specification's latest additions. Each is a seed of
+the top-level bench, and each checks something that today's RTL can fail.
+A monitor bound to the soft flit check records every slot grant and commit
+with the bundle state, and flags any soft-decoded flit kept although its
+bundle stopped running between its grant and its commit. The line model can
+be muted, so that a path keeps its markers (and lock) but carries only zero
+blocks, which fail the CRC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Seed
+     - Test
+     - Stimulus and check
+   * - 80
+     - ``closure_soft_timeout_window``
+     - A soft-damaged flit of bundle 0 is timed from its damage to the soft
+       flit check's grant and commit, and a bundle timeout of 16 cycles
+       (both paths disabled) is timed from its write. Later attempts aim the
+       timeout at the cycles after the grant. When it lands there the
+       commit must have ``keep`` low, ``INIT_DISCARD`` must grow, and new
+       flits then run past the old BSNs under the delivery scoreboard.
+   * - 81
+     - ``closure_soft_init_window``
+     - The same with the partner asking for a new initialization on running
+       paths as the trigger.
+   * - 82
+     - ``closure_silence_into_block``
+     - ``SILENCE_LIMIT`` 300 at both ends. The line into path 0 is muted
+       under traffic. Path 0 must still be ACTIVE with lock halfway, go DOWN
+       between 300 and 450 cycles after the mute (``PATH_STATUS`` polled),
+       and count one ``DOWN``. The partner replays the lost flits on path
+       1, and after the mute ends nothing is lost or duplicated.
+   * - 83
+     - ``closure_silence_out_of_block``
+     - The line out of path 0 is muted. The partner model applies the same
+       rule, goes down once and restarts, and the block takes path 0 DOWN
+       on the ``RESTART`` it shows. The block replays its open flits on
+       path 1.
+   * - 84
+     - ``closure_link_state_gap``
+     - Bundle 1, where the partner leads. Both lines into the block are
+       muted while the partner starts and cancels drains on path 1 until its
+       counter has moved 12 steps (13 when it must end draining). After the
+       mute the block must show ``PARTNER_PARK`` within 400 cycles, take no
+       path DOWN, and park path 1 within 4,000 cycles.
+   * - 85
+     - ``closure_link_state_gap_boundary``
+     - The same at 56 or 57 steps with ``SILENCE_LIMIT`` 1,023, and the gap
+       must stay under the limit.
+   * - 86
+     - ``closure_far_end_wake``
+     - The block parks a path at low load. Its PHY acknowledgment then takes
+       2,000 cycles, and the partner, allowed a queue of 64 flits, wakes the
+       path for its own backlog over 16. The path must come back usable no
+       sooner than the acknowledgment allows, with no power timeout and no
+       loss.
+   * - 87
+     - ``closure_block_wake``
+     - The block's ``BACKLOG_LIMIT`` is 16 and the partner's PHY takes 1,500
+       to 3,000 cycles to power up, drawn at the wake. The block wakes the
+       parked path, the partner follows without a backlog wake of its own,
+       and the path is usable no sooner than 1,500 cycles after it left
+       STANDBY.
+   * - 88
+     - ``closure_rx_counters``
+     - ``RX_CNT`` is zero on clean lines. One slipped lane word into path 1
+       gives exactly one ``LOCK_LOSS`` and one ``DOWN`` and no
+       ``DESKEW_ERROR``. A lane into path 0 24 beats late for 6,000 cycles
+       (only that line's lanes are refilled) gives 1 to 6 ``DESKEW_ERROR``
+       counts, at most one per marker period, and none on path 1.
+   * - 89
+     - ``closure_escalation_status``
+     - Two soft-damaged blocks on each of eight paths at once. ``ESC_STATUS``
+       is polled during the burst and must show 1 to 4 entries, and zero
+       when idle. ``ESC_REFUSED`` must be between 1 and the sum of the paths'
+       ``OVERFLOW`` counts, and every escalation must end once.
+   * - 90
+     - ``closure_soft_status``
+     - ``SOFT_STATUS`` is zero before any decode. A block with the long
+       soft pattern must show ``BUSY`` while decoded and then exactly the
+       half-iteration count that the pattern file's generator got from the
+       fixed-point model (6), the other decoder zero. A second block with the
+       square pattern must show its count (1).
+   * - 91
+     - ``closure_path_queue``
+     - Two bundles of two paths. ``PATH_QUEUE`` is zero with every flit
+       acknowledged. Partner 0 then sends to bundle 1 for 200 cycles while
+       the lines into paths 2 and 3 are muted, so no ACK comes back, and its
+       source stops. ``REPLAY_DATA`` of paths 2 and 3 must equal
+       ``REPLAY_PSN`` and lie between the data flits the bench saw the path
+       send and 16 more, and return to zero once the ACKs come back. A
+       soft-decoded block of path 0 shows ``PENDING`` 1 on path 0 alone, and
+       0 after its result.
+   * - 92
+     - ``closure_backlog``
+     - Partner 1 holds its releases while partner 0 sends only to bundle 1.
+       Once everything is blocked, ``BACKLOG[1][v]`` must equal what partner
+       0 sent on VC v less what partner 1 holds, stay unchanged over 100
+       cycles, and ``BACKLOG[0][v]`` must be zero. All return to zero after
+       the release.
+   * - 93
+     - ``closure_replay_health``
+     - Three paths. Path 1 is ACTIVE with a figure from noise into it, and
+       path 2 is DEGRADED through the partner's view with a figure of zero
+       (the block's own thresholds are out of reach). Six losses of path 0
+       flits must all be replayed on path 1. With the noise out of path 2
+       removed, both are ACTIVE and six more must go to path 2, the lower H.
+   * - 94
+     - ``closure_replay_round_robin``
+     - Three clean paths with H zero. Six losses of path 0 flits must be
+       replayed on paths 1 and 2 in turn, three each.
+
+A receiver can take a newer link-state word as older only after 128 missed
+counter steps. The sender holds each change for 16 cycles, so that gap is at
+least 2,032 cycles without an applied word, less the 112 cycles a word can
+age. While a path of the bundle is up, receive silence takes it DOWN after
+at most ``SILENCE_LIMIT`` cycles, which cannot be set above 1,023, and a
+bundle with no path up takes its next word from a restart exchange, whose
+``RESTART`` is applied whatever its counter. The longest gap we can build
+at the ports is therefore just under 1,023 cycles, about 60 steps, and seed
+85 runs it at 56 or 57.
+
 Review cases
 ------------
 
@@ -280,7 +415,7 @@ a cover for the case.
      - ``top_restart`` on a one-path bundle, and the last usable path going
        down with marked entries
      - protocol model (messages)
-     - runs in ``top_link`` seed 5
+     - runs in ``top_link`` seed 5; seeds 82 and 83 replay a silent path's flits on the other path
    * - DR-3
      - ``top_low_load`` with both ends at low load
      - protocol model (messages)
@@ -288,7 +423,7 @@ a cover for the case.
    * - DR-4
      - ``top_low_load`` with a park word forced through the soft decoder
      - protocol model (messages)
-     - partly: ``top_link`` seed 27 ignores a soft-decoded control flit's link-state word; no test forces a park word through the soft decoder
+     - partly: ``top_link`` seed 27 ignores a soft-decoded control flit's link-state word; no test forces a park word through the soft decoder. Seeds 84 and 85 apply a park word after 12 to 57 withheld counter steps
    * - DR-5
      - Link receive: last data flit with a bad CRC, then control flits
      - protocol model (messages)
@@ -300,7 +435,7 @@ a cover for the case.
    * - DR-7
      - ``top_reset``, one end reset alone
      - protocol model (messages)
-     - runs in ``top_link`` seed 10
+     - runs in ``top_link`` seed 10; seed 81 lands an initialization between a soft slot grant and its commit
    * - DR-8
      - Registers: bundle change refused while up, and ``top_errors`` with a
        mismatched position
@@ -317,7 +452,7 @@ a cover for the case.
    * - DR-11
      - ``top_throughput`` with soft results under full line load
      -
-     - partly: soft results reach the store in ``top_link`` seeds 20 to 27, at the line rate of one bundle
+     - partly: soft results reach the store in ``top_link`` seeds 20 to 27, at the line rate of one bundle; seeds 80 and 81 stop the bundle between a soft slot grant and its commit
    * - DR-12
      - Flit store: nine writers with one group full
      -
@@ -325,7 +460,7 @@ a cover for the case.
    * - DR-13
      - Hard decoder: escalation copy overrun by a burst
      -
-     - runs in ``hard_decoder``; refusals and abandoned copies answered by a NAK run in ``top_link`` seed 21
+     - runs in ``hard_decoder``; refusals and abandoned copies answered by a NAK run in ``top_link`` seed 21, and seed 89 tells refusals (``ESC_REFUSED``) from abandoned copies
    * - SR-1
      - Link receive: soft-decoded flit with an old ACK record, credits and
        link-state word

@@ -43,7 +43,8 @@ module tb_top_link;
   localparam int SEED_SOFT = 20;
   localparam int SEED_POWER = 40;
   localparam int SEED_CONTROL = 60;
-  localparam int SEED_GROUPS_END = 80;
+  localparam int SEED_CLOSURE = 80;
+  localparam int SEED_GROUPS_END = 100;
 
   // Time limits in cycles
   localparam int BRING_UP_LIMIT = 12000;
@@ -1222,8 +1223,8 @@ module tb_top_link;
       #1 dut_rst_n = 1'b1;
       u_apb.read_check(reg_path_cfg(0), 32'h0);
     join
-    check(u_apb.last_completed && u_apb.last_wait_states == 0,
-          "APB read in the first cycle after reset did not complete in two cycles");
+    check(u_apb.last_completed && u_apb.last_wait_states == 1,
+          "APB read in the first cycle after reset did not complete in three cycles");
     program_block();
     waited = 0;
     while (pt_inits[0] == inits && waited < BRING_UP_LIMIT) begin
@@ -1389,15 +1390,17 @@ module tb_top_link;
     drain("random", drained);
   endtask
 
-  // Test groups: soft path, health and power, registers and control
+  // Test groups: soft path, health and power, registers and control, closure
   `include "top_link_soft.svh"
   `include "top_link_power.svh"
   `include "top_link_control.svh"
+  `include "top_link_closure.svh"
 
   function automatic int group_of(input int seed);
     if (seed >= SEED_SOFT && seed < SEED_POWER) return SEED_SOFT;
     if (seed >= SEED_POWER && seed < SEED_CONTROL) return SEED_POWER;
-    if (seed >= SEED_CONTROL && seed < SEED_GROUPS_END) return SEED_CONTROL;
+    if (seed >= SEED_CONTROL && seed < SEED_CLOSURE) return SEED_CONTROL;
+    if (seed >= SEED_CLOSURE && seed < SEED_GROUPS_END) return SEED_CLOSURE;
     return 0;
   endfunction
 
@@ -1410,6 +1413,7 @@ module tb_top_link;
       SEED_SOFT: test_name = soft_test_name(seed_value - SEED_SOFT);
       SEED_POWER: test_name = power_test_name(seed_value - SEED_POWER);
       SEED_CONTROL: test_name = control_test_name(seed_value - SEED_CONTROL);
+      SEED_CLOSURE: test_name = closure_test_name(seed_value - SEED_CLOSURE);
       TEST_SMOKE: test_name = "smoke";
       TEST_EIGHT_PATHS: test_name = "eight_paths";
       TEST_LATENCY: test_name = "latency";
@@ -1454,6 +1458,7 @@ module tb_top_link;
       SEED_SOFT: soft_test(seed_value - SEED_SOFT);
       SEED_POWER: power_test(seed_value - SEED_POWER);
       SEED_CONTROL: control_test(seed_value - SEED_CONTROL);
+      SEED_CLOSURE: closure_test(seed_value - SEED_CLOSURE);
       default: test_random();
     endcase
     final_checks();

@@ -14,9 +14,9 @@ localparam logic [11:0] CONTROL_POWER_TIMEOUT = 12'h12c;
 localparam int CONTROL_ADDRESSES = 1024;
 
 // Settings whose zero is refused
-localparam int CONTROL_NONZERO_COUNT = 10;
+localparam int CONTROL_NONZERO_COUNT = 11;
 localparam logic [11:0] CONTROL_NONZERO[CONTROL_NONZERO_COUNT] = '{
-    12'h100, 12'h10c, 12'h114, 12'h118, 12'h120, 12'h124, 12'h128, 12'h12c, 12'h130, 12'h134
+    12'h100, 12'h10c, 12'h114, 12'h118, 12'h120, 12'h124, 12'h128, 12'h12c, 12'h130, 12'h134, 12'h138
 };
 
 // Interrupt bits and counters
@@ -118,6 +118,10 @@ function automatic control_reg_t control_reg_of(input int address);
     'h014: r.access = CONTROL_RO;
     'h018: begin r.access = CONTROL_RW; r.mask = 32'h000000ff; end
     'h01c: r.access = CONTROL_W1C;
+    'h020: r.access = CONTROL_RO;
+    'h024: r.access = CONTROL_COUNTER;
+    'h028: r.access = CONTROL_RO;
+    'h02c: r.access = CONTROL_RO;
     'h100: begin r.access = CONTROL_RW; r.reset = 32'h40201006; r.mask = 32'hffffff0f; end
     'h104: begin r.access = CONTROL_RW; r.reset = 32'h00200040; r.mask = 32'hffffffff; end
     'h108: begin r.access = CONTROL_RW; r.reset = 32'h00044000; r.mask = 32'h000fffff; end
@@ -132,6 +136,7 @@ function automatic control_reg_t control_reg_of(input int address);
     'h12c: begin r.access = CONTROL_RW; r.reset = 32'h00002000; r.mask = 32'h000fffff; end
     'h130: begin r.access = CONTROL_RW; r.reset = 32'h00008000; r.mask = 32'h000fffff; end
     'h134: begin r.access = CONTROL_RW; r.reset = 32'h00000400; r.mask = 32'h000fffff; end
+    'h138: begin r.access = CONTROL_RW; r.reset = 32'h00000200; r.mask = 32'h000003ff; end
     default: ;
   endcase
   if (address >= 'h040 && address < 'h060) begin
@@ -160,6 +165,9 @@ function automatic control_reg_t control_reg_of(input int address);
     offset = (address - 'h400) % 'h20;
     if (offset < 4 * 5) r.access = CONTROL_COUNTER;
   end
+  if (address >= 'h500 && address < 'h520) r.access = CONTROL_RO;
+  if (address >= 'h540 && address < 'h560) r.access = CONTROL_RO;
+  if (address >= 'h580 && address < 'h5c0) r.access = CONTROL_COUNTER;
   return r;
 endfunction
 
@@ -421,8 +429,8 @@ task automatic control_reset_with_access(input bit write, input string when);
     if (write) u_apb.write(REG_LEADER, 32'h5);
     else u_apb.read_check(reg_bundle_status(0), 32'h100);
   join
-  check(u_apb.last_completed && u_apb.last_wait_states == 0, $sformatf(
-        "%s: APB access in the first cycle after reset did not complete in two cycles", when));
+  check(u_apb.last_completed && u_apb.last_wait_states == 1, $sformatf(
+        "%s: APB access in the first cycle after reset did not complete in three cycles", when));
   if (write) begin
     reg_read(REG_LEADER, data);
     check(data == 32'h5, $sformatf("%s: LEADER written in the first cycle reads 0x%08h", when, data));
@@ -1038,8 +1046,8 @@ task automatic control_stale_credit();
     #1 dut_rst_n = 1'b1;
     u_apb.read_check(reg_bundle_status(0), 32'h100);
   join
-  check(u_apb.last_completed && u_apb.last_wait_states == 0,
-        "APB read in the first cycle after reset did not complete in two cycles");
+  check(u_apb.last_completed && u_apb.last_wait_states == 1,
+        "APB read in the first cycle after reset did not complete in three cycles");
   pt_hold[0] = 1'b1;
   program_block();
   control_no_leader();

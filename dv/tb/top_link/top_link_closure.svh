@@ -1,0 +1,1220 @@
+// Closure tests: soft commits across a bundle stop, receive silence, link-state
+// gaps, wakes from either end, status registers and replay path choice
+
+localparam logic [11:0] CLOSURE_ESC_STATUS = 12'h020;
+localparam logic [11:0] CLOSURE_ESC_REFUSED = 12'h024;
+localparam logic [11:0] CLOSURE_DEGRADE = 12'h104;
+localparam logic [11:0] CLOSURE_BACKLOG_LIMIT = 12'h11c;
+localparam logic [11:0] CLOSURE_BUNDLE_TIMEOUT = 12'h128;
+localparam logic [11:0] CLOSURE_SILENCE_LIMIT = 12'h138;
+localparam logic [31:0] CLOSURE_BUNDLE_TIMEOUT_DEFAULT = 32'h0001_0000;
+localparam logic [31:0] CLOSURE_DEGRADE_NEVER = 32'hffff_ffff;
+localparam int CLOSURE_STATE_WAKING = 1;
+localparam int CLOSURE_STATE_STANDBY = 5;
+localparam int CLOSURE_BCNT_INIT_DISCARD = 4;
+localparam int CLOSURE_CNT_POWER_TIMEOUT = 12;
+localparam int CLOSURE_RX_DESKEW_ERROR = 0;
+localparam int CLOSURE_RX_LOCK_LOSS = 1;
+
+// Soft commit window: a short bundle timeout, and the attempts allowed to
+// land the bundle stop between the slot grant and the commit
+localparam int CLOSURE_SHORT_TIMEOUT = 16;
+localparam int CLOSURE_WINDOW_ATTEMPTS = 6;
+localparam int CLOSURE_EVENT_LIMIT = 3000;
+
+// Receive silence
+localparam int CLOSURE_SILENCE = 300;
+localparam int CLOSURE_SILENCE_SLACK = 150;
+
+// Link-state gaps: counter steps while the words are withheld, one more when
+// the churn must end draining. The first is past the old 4-bit counter's
+// reach, and the second is about the most that fits under the largest silence
+// limit at one change per 17 cycles. Both read as older with a 4-bit counter.
+localparam int CLOSURE_GAP_STEPS = 12;
+localparam int CLOSURE_GAP_BOUNDARY_STEPS = 56;
+localparam int CLOSURE_SILENCE_MAX = 1023;
+localparam int CLOSURE_APPLY_LIMIT = 400;
+localparam int CLOSURE_PARK_LIMIT = 4000;
+
+// Wakes with slow PHY power
+localparam int CLOSURE_SLOW_ACK = 2000;
+localparam int CLOSURE_PARTNER_POWER_MIN = 1500;
+localparam int CLOSURE_PARTNER_POWER_MAX = 3000;
+localparam int CLOSURE_BACKLOG = 16;
+localparam int CLOSURE_WAKE_LIMIT = 12000;
+
+// Status reads
+localparam int CLOSURE_DESKEW_SKEW = 24;
+localparam int CLOSURE_DESKEW_TIME = 6000;
+localparam int CLOSURE_MUTE_TRAFFIC = 200;
+localparam int CLOSURE_INFLIGHT_MAX = 16;
+localparam int CLOSURE_HELD = 4000;
+
+// Replay choice
+localparam real CLOSURE_ACTIVE_BER = 3e-4;
+localparam real CLOSURE_DEGRADED_BER = 1e-3;
+localparam int CLOSURE_SETTLE = 3000;
+localparam int CLOSURE_REPLAYS = 6;
+
+function automatic string closure_test_name(input int index);
+  case (index)
+    0: return "closure_soft_timeout_window";
+    1: return "closure_soft_init_window";
+    2: return "closure_silence_into_block";
+    3: return "closure_silence_out_of_block";
+    4: return "closure_link_state_gap";
+    5: return "closure_link_state_gap_boundary";
+    6: return "closure_far_end_wake";
+    7: return "closure_block_wake";
+    8: return "closure_rx_counters";
+    9: return "closure_escalation_status";
+    10: return "closure_soft_status";
+    11: return "closure_path_queue";
+    12: return "closure_backlog";
+    13: return "closure_replay_health";
+    14: return "closure_replay_round_robin";
+    default: return $sformatf("closure_%0d", index);
+  endcase
+endfunction
+
+task automatic closure_test(input int index);
+  case (index)
+    0: closure_soft_window(1'b1);
+    1: closure_soft_init_window();
+    2: closure_silence(1'b1);
+    3: closure_silence(1'b0);
+    4: closure_link_state_gap(CLOSURE_GAP_STEPS, 0);
+    5: closure_link_state_gap(CLOSURE_GAP_BOUNDARY_STEPS, CLOSURE_SILENCE_MAX);
+    6: closure_far_end_wake();
+    7: closure_block_wake();
+    8: closure_rx_counters();
+    9: closure_escalation_status();
+    10: closure_soft_status();
+    11: closure_path_queue();
+    12: closure_backlog();
+    13: closure_replay_health();
+    14: closure_replay_round_robin();
+    default: check(1'b0, $sformatf("no closure test %0d", index));
+  endcase
+  check(tro_soft_commit_pkg::violations == 0, $sformatf(
+        "%0d soft-decoded flits kept although their bundle stopped running after the slot grant",
+        tro_soft_commit_pkg::violations));
+endtask
+
+// Register addresses
+
+function automatic logic [11:0] closure_soft_status_reg(input int d);
+  return 12'(32'h028 + 4 * d);
+endfunction
+function automatic logic [11:0] closure_path_queue_reg(input int p);
+  return 12'(32'h500 + 4 * p);
+endfunction
+function automatic logic [11:0] closure_backlog_reg(input int b, input int vc);
+  return 12'(32'h540 + 8 * b + 4 * vc);
+endfunction
+function automatic logic [11:0] closure_rx_cnt(input int p, input int i);
+  return 12'(32'h580 + 8 * p + 4 * i);
+endfunction
+
+// Line mute per path, into the block or out of it
+
+`define CLOSURE_MUTE(p) \
+  p: if (into_block) g_path[p].u_up.mute = value; else g_path[p].u_down.mute = value;
+
+task automatic closure_mute(input int p, input bit into_block, input bit value);
+  case (p)
+    `CLOSURE_MUTE(0)
+    `CLOSURE_MUTE(1)
+    `CLOSURE_MUTE(2)
+    `CLOSURE_MUTE(3)
+    `CLOSURE_MUTE(4)
+    `CLOSURE_MUTE(5)
+    `CLOSURE_MUTE(6)
+    default: if (into_block) g_path[7].u_up.mute = value; else g_path[7].u_down.mute = value;
+  endcase
+endtask
+
+`undef CLOSURE_MUTE
+
+task automatic closure_silence_limit(input int limit);
+  reg_write(CLOSURE_SILENCE_LIMIT, 32'(limit));
+  `PARTNER(0).silence_limit = limit;
+  `PARTNER(1).silence_limit = limit;
+  `PARTNER(2).silence_limit = limit;
+  `PARTNER(3).silence_limit = limit;
+endtask
+
+task automatic closure_state(input int p, output int state, output logic [31:0] status);
+  reg_read(reg_path_status(p), status);
+  state = path_field(status, 0, 3);
+endtask
+
+// Bundle 0 on paths 0 and 1, clean lines, no end leading and no low load, so
+// nothing parks unless a test asks for it
+task automatic closure_two_paths(input int skew, output bit up);
+  clear_layout();
+  add_path(0, 0, 0);
+  add_path(1, 0, 1);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(skew);
+  start("bring-up", up);
+  if (!up) return;
+  control_no_leader();
+  reg_write(REG_LOAD, LOAD_NEVER_LOW);
+endtask
+
+// 1. Soft commit window
+
+// Waits for partner 0's next damaged block and returns the cycle it was built
+task automatic closure_wait_damage(input int earlier, output longint at, output bit seen);
+  int waited;
+  waited = 0;
+  while (`PARTNER(0).losses_done.size() == earlier && waited < CLOSURE_EVENT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = `PARTNER(0).losses_done.size() > earlier;
+  at = cycle;
+  check(seen, "soft damage not applied");
+endtask
+
+task automatic closure_wait_commit(input int earlier, output bit seen);
+  int waited;
+  waited = 0;
+  while (tro_soft_commit_pkg::commit_cycles.size() == earlier && waited < CLOSURE_EVENT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = tro_soft_commit_pkg::commit_cycles.size() > earlier;
+  check(seen, "no soft commit after the damaged block");
+endtask
+
+task automatic closure_wait_stop(input int earlier, output longint at, output bit seen);
+  int waited;
+  waited = 0;
+  while (tro_soft_commit_pkg::stop_cycles.size() == earlier && waited < CLOSURE_EVENT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = tro_soft_commit_pkg::stop_cycles.size() > earlier;
+  at = seen ? tro_soft_commit_pkg::stop_cycles[earlier] : 0;
+  check(seen, "bundle 0 never stopped running after the trigger");
+endtask
+
+// The trigger stops bundle 0: a bundle timeout with both paths disabled, or
+// partner 0 starting the bundle again on running paths, as after a reset of
+// its own that kept the block's lock
+task automatic closure_trigger(input bit by_timeout, output longint at);
+  at = cycle;
+  if (by_timeout) reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  else `PARTNER(0).request_initialization();
+endtask
+
+task automatic closure_prepare_trigger(input bit by_timeout);
+  if (!by_timeout) return;
+  reg_write(CLOSURE_BUNDLE_TIMEOUT, CLOSURE_SHORT_TIMEOUT);
+  reg_write(reg_path_cfg(1), path_cfg_value(1'b0, 0, 1));
+endtask
+
+task automatic closure_recover(input bit by_timeout, input string when, output bit up);
+  if (by_timeout) begin
+    reg_write(CLOSURE_BUNDLE_TIMEOUT, CLOSURE_BUNDLE_TIMEOUT_DEFAULT);
+    reg_write(reg_path_cfg(0), path_cfg_value(1'b1, 0, 0));
+    reg_write(reg_path_cfg(1), path_cfg_value(1'b1, 0, 1));
+  end
+  wait_until_up(when, up);
+endtask
+
+task automatic closure_soft_window(input bit by_timeout);
+  bit up;
+  bit drained;
+  bit seen;
+  bit hit;
+  longint damaged_at;
+  longint trigger_at;
+  longint stop_at;
+  int grant_offset;
+  int commit_offset;
+  int trigger_delay;
+  int commits;
+  int stops;
+  int losses;
+  int attempt;
+  int target;
+  logic [31:0] discards_before;
+  logic [31:0] discards;
+  string kind;
+  kind = by_timeout ? "bundle timeout" : "initialization";
+  watchdog_limit = 200000;
+  closure_two_paths(0, up);
+  if (!up) return;
+  soft_load(0, SOFT_SQUARE);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+
+  // Where the soft flit check grants and commits, counted from the damage
+  losses = `PARTNER(0).losses_done.size();
+  commits = tro_soft_commit_pkg::commit_cycles.size();
+  `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+  closure_wait_damage(losses, damaged_at, seen);
+  if (!seen) return;
+  closure_wait_commit(commits, seen);
+  if (!seen) return;
+  grant_offset = int'(tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
+                      damaged_at);
+  commit_offset = int'(tro_soft_commit_pkg::commit_cycles[commits] - damaged_at);
+  $display("tb_top_link: soft flit granted %0d and committed %0d cycles after its damage",
+           grant_offset, commit_offset);
+  check(commit_offset - grant_offset >= 2, $sformatf(
+        "soft commit %0d cycles after its slot grant leaves no cycle between them",
+        commit_offset - grant_offset));
+  run_cycles(500);
+
+  // How long the trigger takes to stop the bundle
+  u_scoreboard.allow_initialization_loss();
+  stops = tro_soft_commit_pkg::stop_cycles.size();
+  closure_prepare_trigger(by_timeout);
+  closure_trigger(by_timeout, trigger_at);
+  closure_wait_stop(stops, stop_at, seen);
+  if (!seen) return;
+  trigger_delay = int'(stop_at - trigger_at);
+  $display("tb_top_link: the %s stops bundle 0 %0d cycles after its trigger", kind, trigger_delay);
+  closure_recover(by_timeout, "after the calibration", up);
+  if (!up) return;
+  run_cycles(1000);
+
+  // Attempts that aim the stop at the cycles after the grant
+  hit = 1'b0;
+  for (attempt = 0; attempt < CLOSURE_WINDOW_ATTEMPTS && !hit; attempt++) begin
+    reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards_before);
+    target = grant_offset + 1 + attempt % (commit_offset - grant_offset - 1) - trigger_delay;
+    losses = `PARTNER(0).losses_done.size();
+    commits = tro_soft_commit_pkg::commit_cycles.size();
+    stops = tro_soft_commit_pkg::stop_cycles.size();
+    `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+    closure_wait_damage(losses, damaged_at, seen);
+    if (!seen) return;
+    closure_prepare_trigger(by_timeout);
+    check(cycle < damaged_at + longint'(target), $sformatf(
+          "attempt %0d: the trigger %0d cycles after the damage came too late", attempt, target));
+    while (cycle < damaged_at + longint'(target)) @(posedge clk);
+    u_scoreboard.allow_initialization_loss();
+    closure_trigger(by_timeout, trigger_at);
+    closure_wait_commit(commits, seen);
+    if (!seen) return;
+    closure_wait_stop(stops, stop_at, seen);
+    hit = tro_soft_commit_pkg::commit_stopped[commits] &&
+        stop_at > tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1];
+    $display("tb_top_link: attempt %0d: grant %0d, stop %0d, commit %0d with keep %0d",
+             attempt,
+             tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
+             damaged_at, stop_at - damaged_at, tro_soft_commit_pkg::commit_cycles[commits] -
+             damaged_at, tro_soft_commit_pkg::commit_keeps[commits]);
+    if (hit) begin
+      check(!tro_soft_commit_pkg::commit_keeps[commits], $sformatf(
+            "attempt %0d: the soft-decoded flit was kept although the %s came between its slot grant and its commit",
+            attempt, kind));
+      run_cycles(200);
+      reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards);
+      check(discards > discards_before, $sformatf(
+            "attempt %0d: INIT_DISCARD stayed at %0d after the %s dropped the soft-decoded flit",
+            attempt, discards, kind));
+    end
+    closure_recover(by_timeout, $sformatf("after attempt %0d", attempt), up);
+    if (!up) return;
+
+    // New flits run past the old numbering, where a stale flit would sit
+    run_cycles(3000);
+  end
+  check(hit, $sformatf("no attempt stopped the bundle between a soft slot grant and its commit"));
+  drain($sformatf("soft %s window", kind), drained);
+endtask
+
+// The initialization reaches the block in a block of the partner's, so its
+// stop falls on an 8-cycle grid. Path 0, which carries the damaged flit, is
+// muted around the trigger, so the partner's word arrives on path 1 alone,
+// and a uniform lane delay on path 1 moves that grid onto the cycle after
+// the grant.
+task automatic closure_soft_init_window();
+  bit up;
+  bit drained;
+  bit seen;
+  bit hit;
+  longint damaged_at;
+  longint trigger_at;
+  longint stop_at;
+  int grant_offset;
+  int commit_offset;
+  int trigger_offset;
+  int stop_offset;
+  int delay;
+  int miss;
+  int remainder;
+  int commits;
+  int stops;
+  int losses;
+  logic [31:0] discards_before;
+  logic [31:0] discards;
+  watchdog_limit = 200000;
+  hit = 1'b0;
+  trigger_offset = 40;
+  delay = 0;
+  for (int round = 0; round < 3 && !hit; round++) begin
+    clear_layout();
+    add_path(0, 0, 0);
+    add_path(1, 0, 1);
+    route_over_bundles();
+    set_all_lines(0.0, 1000, 1000);
+    set_all_skews(0);
+    for (int lane = 0; lane < `TRO_LANES; lane++) skew_up[1][lane] = delay;
+    skew_serial++;
+    start("bring-up", up);
+    if (!up) return;
+    control_no_leader();
+    reg_write(REG_LOAD, LOAD_NEVER_LOW);
+    soft_load(0, SOFT_SQUARE);
+    set_traffic(1'b1, 2, 500);
+    run_cycles(1000);
+
+    // Grant and commit, counted from the damage
+    losses = `PARTNER(0).losses_done.size();
+    commits = tro_soft_commit_pkg::commit_cycles.size();
+    `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+    closure_wait_damage(losses, damaged_at, seen);
+    if (!seen) return;
+    closure_wait_commit(commits, seen);
+    if (!seen) return;
+    grant_offset = int'(tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
+                        damaged_at);
+    commit_offset = int'(tro_soft_commit_pkg::commit_cycles[commits] - damaged_at);
+    $display("tb_top_link: round %0d, path 1 delayed %0d beats: soft flit granted %0d and committed %0d cycles after its damage",
+             round, delay, grant_offset, commit_offset);
+    run_cycles(1000);
+
+    // Up to four attempts, each moving the trigger by the stop's miss
+    for (int attempt = 0; attempt < 4 && !hit; attempt++) begin
+      reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards_before);
+      losses = `PARTNER(0).losses_done.size();
+      commits = tro_soft_commit_pkg::commit_cycles.size();
+      stops = tro_soft_commit_pkg::stop_cycles.size();
+      `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+      closure_wait_damage(losses, damaged_at, seen);
+      if (!seen) return;
+      run_cycles(12);
+      closure_mute(0, 1'b1, 1'b1);
+      check(trigger_offset > 12 && cycle < damaged_at + longint'(trigger_offset), $sformatf(
+            "attempt %0d: the trigger %0d cycles after the damage came too late", attempt,
+            trigger_offset));
+      while (cycle < damaged_at + longint'(trigger_offset)) @(posedge clk);
+      u_scoreboard.allow_initialization_loss();
+      closure_trigger(1'b0, trigger_at);
+      closure_wait_commit(commits, seen);
+      if (!seen) return;
+      closure_wait_stop(stops, stop_at, seen);
+      run_cycles(20);
+      closure_mute(0, 1'b1, 1'b0);
+      if (!seen) return;
+      stop_offset = int'(stop_at - damaged_at);
+      hit = tro_soft_commit_pkg::commit_stopped[commits] &&
+          stop_at > tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1];
+      $display("tb_top_link: round %0d attempt %0d: trigger %0d, grant %0d, stop %0d, commit %0d with keep %0d",
+               round, attempt, trigger_offset,
+               tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
+               damaged_at, stop_offset, tro_soft_commit_pkg::commit_cycles[commits] - damaged_at,
+               tro_soft_commit_pkg::commit_keeps[commits]);
+      if (hit) begin
+        check(!tro_soft_commit_pkg::commit_keeps[commits], $sformatf(
+              "attempt %0d: the soft-decoded flit was kept although the initialization came between its slot grant and its commit",
+              attempt));
+        run_cycles(200);
+        reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards);
+        check(discards > discards_before, $sformatf(
+              "attempt %0d: INIT_DISCARD stayed at %0d after the initialization dropped the soft-decoded flit",
+              attempt, discards));
+      end
+      wait_until_up($sformatf("round %0d after attempt %0d", round, attempt), up);
+      if (!up) return;
+      run_cycles(3000);
+
+      // The next trigger moves by the miss in whole blocks, and a remainder
+      // goes into path 1's lane delay for the next round
+      miss = grant_offset + 1 - stop_offset;
+      remainder = (miss % 8 + 8) % 8;
+      trigger_offset += miss - remainder;
+      if (remainder != 0) begin
+        delay += remainder;
+        if (delay >= 8) begin
+          delay -= 8;
+          trigger_offset += 8;
+        end
+        break;
+      end
+    end
+    if (!hit) begin
+      drain($sformatf("round %0d", round), drained);
+      u_scoreboard.final_check();
+      check(u_scoreboard.failed == 0, $sformatf(
+            "round %0d: %0d delivery errors before the next round's reset", round,
+            u_scoreboard.failed));
+    end
+  end
+  check(hit, "no attempt stopped the bundle between a soft slot grant and its commit");
+  drain("soft initialization window", drained);
+endtask
+
+// 2. Receive silence: the line keeps its markers but carries no good block
+
+task automatic closure_silence(input bit into_block);
+  bit up;
+  bit drained;
+  bit down;
+  int state;
+  int downs_before;
+  int downs;
+  int replays_before;
+  int replays;
+  int silences_before;
+  longint muted_at;
+  longint down_at;
+  logic [31:0] status;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  closure_silence_limit(CLOSURE_SILENCE);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1500);
+  read_counter(0, CNT_DOWN, downs_before);
+  read_counter(1, CNT_REPLAY, replays_before);
+  silences_before = `PARTNER(0).silences[0];
+
+  muted_at = cycle;
+  closure_mute(0, into_block, 1'b1);
+  run_cycles(CLOSURE_SILENCE / 2);
+  closure_state(0, state, status);
+  check(state == STATE_ACTIVE && status[3], $sformatf(
+        "path 0 status 0x%08h halfway to the silence limit, expected ACTIVE with lock", status));
+
+  // DOWN no earlier than the limit after the last good block, and not much later
+  down = 1'b0;
+  while (!down && cycle < muted_at + longint'(2 * CLOSURE_SILENCE + CLOSURE_SILENCE_SLACK)) begin
+    closure_state(0, state, status);
+    down = state == 0;
+  end
+  down_at = cycle;
+  read_counter(0, CNT_DOWN, downs);
+  if (into_block) begin
+    check(down && down_at >= muted_at + longint'(CLOSURE_SILENCE) &&
+              down_at <= muted_at + longint'(CLOSURE_SILENCE + CLOSURE_SILENCE_SLACK), $sformatf(
+          "path 0 into the block silent from cycle %0d: %s at cycle %0d, expected DOWN between %0d and %0d cycles",
+          muted_at, down ? "DOWN" : "still up", down_at, CLOSURE_SILENCE,
+          CLOSURE_SILENCE + CLOSURE_SILENCE_SLACK));
+  end else begin
+    check(`PARTNER(0).silences[0] == silences_before + 1, $sformatf(
+          "the partner's path 0 went down %0d times for receive silence, expected once",
+          `PARTNER(0).silences[0] - silences_before));
+    check(down, $sformatf("path 0 out of the block silent from cycle %0d: not DOWN by cycle %0d",
+                          muted_at, down_at));
+  end
+  check(downs == downs_before + 1, $sformatf(
+        "path 0 DOWN counter went from %0d to %0d, expected one entry", downs_before, downs));
+
+  // Flits of the silent path went out again on path 1, none lost or doubled
+  run_cycles(1000);
+  read_counter(1, CNT_REPLAY, replays);
+  check(into_block ? pt_replays[0] > 0 : replays > replays_before, $sformatf(
+        "no replay on the other path: %0d by the block on path 1, %0d by the partner",
+        replays - replays_before, pt_replays[0]));
+  closure_mute(0, into_block, 1'b0);
+  wait_until_up("silent path back", up);
+  if (!up) return;
+  run_cycles(1000);
+  drain("silence", drained);
+endtask
+
+// 3. Link-state words withheld across many change-counter steps. The
+// partner leads bundle 1 and drains its path 1 on and off while no word of
+// the bundle reaches the block. Its last word shows PARK, which the block
+// must apply and follow.
+
+task automatic closure_link_state_gap(input int steps, input int silence_limit);
+  bit up;
+  bit drained;
+  bit applied;
+  int state;
+  int downs_before[2];
+  int downs[2];
+  int counter_before;
+  int counter_after;
+  longint muted_at;
+  longint opened_at;
+  logic [31:0] status;
+  watchdog_limit = 80000;
+  clear_layout();
+  add_path(0, 1, 0);
+  add_path(1, 1, 1);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(4);
+  start("bring-up", up);
+  if (!up) return;
+  `PARTNER(1).park_hold = 1000;
+  if (silence_limit != 0) closure_silence_limit(silence_limit);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  drain("before the gap", drained);
+  if (!drained) return;
+
+  // A follower keeps showing UP while its load is high, so two quiet load
+  // windows pass before the gap
+  run_cycles(2 * POWER_LOAD_WINDOW + 100);
+  closure_state(1, state, status);
+  check(state == STATE_ACTIVE && !status[13], $sformatf(
+        "path 1 status 0x%08h before the gap, expected ACTIVE without partner park", status));
+  for (int p = 0; p < 2; p++) read_counter(p, CNT_DOWN, downs_before[p]);
+
+  // Every word of the bundle withheld while the partner steps its counter
+  counter_before = int'(`PARTNER(1).ls_counter);
+  muted_at = cycle;
+  closure_mute(0, 1'b1, 1'b1);
+  closure_mute(1, 1'b1, 1'b1);
+  `PARTNER(1).churn_path = 1;
+  `PARTNER(1).churn_steps = steps;
+  `PARTNER(1).churn_active = 1'b1;
+  while (`PARTNER(1).churn_active && cycle < muted_at + longint'(40 * steps)) @(posedge clk);
+  counter_after = int'(`PARTNER(1).ls_counter);
+  closure_mute(0, 1'b1, 1'b0);
+  closure_mute(1, 1'b1, 1'b0);
+  opened_at = cycle;
+  $display("tb_top_link: words withheld for %0d cycles over at least %0d counter steps, counter %0d to %0d",
+           opened_at - muted_at, steps, counter_before, counter_after);
+  check(!`PARTNER(1).churn_active && `PARTNER(1).park_state[1] != 0, $sformatf(
+        "the partner did not finish its %0d counter steps with path 1 draining", steps));
+  check(cycle - muted_at < longint'(silence_limit == 0 ? 512 : silence_limit) - 40, $sformatf(
+        "the gap of %0d cycles leaves no margin under the silence limit", cycle - muted_at));
+
+  // The first word after the gap is newer and is applied
+  applied = 1'b0;
+  while (!applied && cycle < opened_at + longint'(CLOSURE_APPLY_LIMIT)) begin
+    closure_state(1, state, status);
+    applied = status[13];
+  end
+  check(applied, $sformatf(
+        "path 1 status 0x%08h %0d cycles after a gap of %0d counter steps: the partner's park intent was not applied",
+        status, cycle - opened_at, steps));
+  for (int p = 0; p < 2; p++) read_counter(p, CNT_DOWN, downs[p]);
+  check(downs[0] == downs_before[0] && downs[1] == downs_before[1], $sformatf(
+        "paths went DOWN during the gap: %0d and %0d entries", downs[0] - downs_before[0],
+        downs[1] - downs_before[1]));
+
+  // The block follows and both ends park the path
+  while (state != CLOSURE_STATE_STANDBY && cycle < opened_at + longint'(CLOSURE_PARK_LIMIT)) begin
+    run_cycles(32);
+    closure_state(1, state, status);
+  end
+  check(state == CLOSURE_STATE_STANDBY, $sformatf(
+        "path 1 status 0x%08h %0d cycles after the gap, expected STANDBY", status, cycle - opened_at));
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  drain("after the gap", drained);
+endtask
+
+// 4. Wakes from either end with slow PHY power
+
+// Bundle 0 on paths 0 and 1 with the block leading, and bundle 1 on paths 2
+// and 3 as a second source when asked; waits until a path of bundle 0 parks
+task automatic closure_park_one(input bit feeder, output int parked, output bit up);
+  longint started;
+  clear_layout();
+  add_path(0, 0, 0);
+  add_path(1, 0, 1);
+  if (feeder) begin
+    add_path(2, 1, 0);
+    add_path(3, 1, 1);
+  end
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(4);
+  watchdog_limit = 80000;
+  power_clear_watch();
+  start("bring-up", up);
+  if (!up) return;
+  power_settings(40, POWER_QUICK_HOLD);
+  set_traffic(1'b1, POWER_LIGHT_GAP, 500);
+  started = cycle;
+  while (cycle - started < longint'(POWER_PARK_LIMIT) && power_state[0] != CLOSURE_STATE_STANDBY &&
+         power_state[1] != CLOSURE_STATE_STANDBY)
+    power_run(256);
+  parked = -1;
+  for (int p = 0; p < 2; p++) if (power_state[p] == CLOSURE_STATE_STANDBY) parked = p;
+  check(parked >= 0, "no path parked at low load");
+  run_cycles(POWER_PARTNER_LAG);
+  if (parked >= 0)
+    check(power_partner_mode(0, parked) == POWER_PARTNER_STANDBY, $sformatf(
+          "path %0d parked at the block but not at the partner", parked));
+endtask
+
+// Waits for the parked path to leave STANDBY and become usable again
+task automatic closure_wait_usable(input int p, input longint from, output longint left_at,
+                                   output longint usable_at);
+  left_at = -1;
+  usable_at = -1;
+  while (usable_at < 0 && cycle - from < longint'(CLOSURE_WAKE_LIMIT)) begin
+    power_poll();
+    if (left_at < 0 && power_state[p] != CLOSURE_STATE_STANDBY) left_at = cycle;
+    if (power_usable(p)) usable_at = cycle;
+    run_cycles(16);
+  end
+  check(usable_at >= 0, $sformatf("path %0d not usable %0d cycles after the wake began, state %0d",
+                                  p, CLOSURE_WAKE_LIMIT, power_state[p]));
+endtask
+
+task automatic closure_far_end_wake();
+  bit up;
+  bit drained;
+  int parked;
+  int wakes_before;
+  int power_timeouts;
+  longint rise;
+  longint left_at;
+  longint usable_at;
+  closure_park_one(1'b0, parked, up);
+  if (!up || parked < 0) return;
+
+  // The partner's own backlog wakes the path; the block's PHY powers up slowly
+  power_delay[parked] = CLOSURE_SLOW_ACK;
+  wakes_before = power_partner_wakes(0, parked);
+  `PARTNER(0).send_queue_limit = 4 * CLOSURE_BACKLOG;
+  `PARTNER(0).backlog_limit = CLOSURE_BACKLOG;
+  reg_write(REG_LOAD, LOAD_NEVER_LOW | 32'h0000_ff00);
+  rise = cycle;
+  set_traffic(1'b1, 0, 500);
+  closure_wait_usable(parked, rise, left_at, usable_at);
+  $display("tb_top_link: far-end wake: partner backlog wakes %0d, path %0d left STANDBY after %0d and was usable after %0d cycles",
+           `PARTNER(0).backlog_wakes, parked, left_at - rise, usable_at - rise);
+  check(`PARTNER(0).backlog_wakes >= 1 && power_partner_wakes(0, parked) > wakes_before,
+        "the partner never woke the parked path for its backlog");
+  check(usable_at < 0 || usable_at - rise >= longint'(CLOSURE_SLOW_ACK), $sformatf(
+        "path %0d usable %0d cycles after the backlog rose, before its PHY acknowledged after %0d",
+        parked, usable_at - rise, CLOSURE_SLOW_ACK));
+  read_counter(parked, CLOSURE_CNT_POWER_TIMEOUT, power_timeouts);
+  check(power_timeouts == 0, $sformatf("%0d power timeouts on path %0d", power_timeouts, parked));
+  `PARTNER(0).send_queue_limit = 4;
+  run_cycles(1000);
+  drain("far-end wake", drained);
+endtask
+
+task automatic closure_block_wake();
+  bit up;
+  bit drained;
+  int parked;
+  int wakes_before;
+  int power_timeouts;
+  longint rise;
+  longint left_at;
+  longint usable_at;
+  closure_park_one(1'b1, parked, up);
+  if (!up || parked < 0) return;
+
+  // Both partners send to bundle 0, so flits back up at its output and the
+  // block's backlog wakes the path. The high load thresholds are out of
+  // reach, so nothing else can wake it. The partner's PHY powers up slowly.
+  `PARTNER(0).power_delay_min = CLOSURE_PARTNER_POWER_MIN;
+  `PARTNER(0).power_delay_max = CLOSURE_PARTNER_POWER_MAX;
+  wakes_before = power_partner_wakes(0, parked);
+  reg_write(CLOSURE_BACKLOG_LIMIT, CLOSURE_BACKLOG);
+  reg_write(REG_LOAD, LOAD_NEVER_LOW | 32'h0000_ff00);
+  `PARTNER(0).load_high = 255;
+  `PARTNER(1).load_high = 255;
+  g_bundle[0].u_source.dest_mask = dests_of(0);
+  g_bundle[1].u_source.dest_mask = dests_of(0);
+  rise = cycle;
+  set_traffic(1'b1, 0, 500);
+  closure_wait_usable(parked, rise, left_at, usable_at);
+  $display("tb_top_link: block wake: path %0d left STANDBY after %0d and was usable after %0d cycles, partner backlog wakes %0d",
+           parked, left_at - rise, usable_at - rise, `PARTNER(0).backlog_wakes);
+  check(`PARTNER(0).backlog_wakes == 0 && power_partner_wakes(0, parked) > wakes_before,
+        "the partner did not follow the block's wake");
+  check(usable_at < 0 || left_at < 0 || usable_at - left_at >= longint'(CLOSURE_PARTNER_POWER_MIN),
+        $sformatf("path %0d usable %0d cycles after it left STANDBY, before the partner's PHY could power up (%0d)",
+                  parked, usable_at - left_at, CLOSURE_PARTNER_POWER_MIN));
+  read_counter(parked, CLOSURE_CNT_POWER_TIMEOUT, power_timeouts);
+  check(power_timeouts == 0, $sformatf("%0d power timeouts on path %0d", power_timeouts, parked));
+  g_bundle[0].u_source.dest_mask = '1;
+  g_bundle[1].u_source.dest_mask = '1;
+  run_cycles(1000);
+  drain("block wake", drained);
+endtask
+
+// 5. Status registers
+
+task automatic closure_rx_counters();
+  bit up;
+  bit drained;
+  logic [31:0] earlier[2][2];
+  logic [31:0] after[2][2];
+  logic [31:0] deskew;
+  longint skewed_at;
+  longint straight_at;
+  int downs_before;
+  int downs;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(500);
+  for (int p = 0; p < 2; p++)
+    for (int i = 0; i < 2; i++) reg_read(closure_rx_cnt(p, i), earlier[p][i]);
+  check(earlier[0][CLOSURE_RX_DESKEW_ERROR] == 0 && earlier[1][CLOSURE_RX_DESKEW_ERROR] == 0 &&
+            earlier[0][CLOSURE_RX_LOCK_LOSS] == 0 && earlier[1][CLOSURE_RX_LOCK_LOSS] == 0,
+        $sformatf("receive adapter counters not zero on clean lines: %0d %0d %0d %0d",
+                  earlier[0][0], earlier[0][1], earlier[1][0], earlier[1][1]));
+
+  // One slipped lane word into path 1: one lock loss
+  read_counter(1, CNT_DOWN, downs_before);
+  slip_request[1] = 1'b1;
+  run_cycles(4000);
+  wait_until_up("path 1 back from the slip", up);
+  if (!up) return;
+  read_counter(1, CNT_DOWN, downs);
+  reg_read(closure_rx_cnt(1, CLOSURE_RX_LOCK_LOSS), after[1][1]);
+  reg_read(closure_rx_cnt(1, CLOSURE_RX_DESKEW_ERROR), after[1][0]);
+  check(downs == downs_before + 1 && after[1][1] == earlier[1][1] + 1 && after[1][0] == earlier[1][0],
+        $sformatf("one lane slip into path 1: %0d DOWN entries, LOCK_LOSS %0d to %0d, DESKEW_ERROR %0d",
+                  downs - downs_before, earlier[1][1], after[1][1], after[1][0]));
+
+  // Lane 3 into path 0 runs 24 beats behind: the lanes lock and fail the
+  // deskew again and again, each time after two markers. Only this line's
+  // lanes are refilled, so the other lines run on.
+  g_path[0].u_up.set_skews(0, 0, 0, CLOSURE_DESKEW_SKEW);
+  skewed_at = cycle;
+  run_cycles(CLOSURE_DESKEW_TIME);
+  reg_read(closure_rx_cnt(0, CLOSURE_RX_DESKEW_ERROR), deskew);
+  g_path[0].u_up.set_skews(2, 2, 2, 2);
+  straight_at = cycle;
+  check(deskew >= 1 && deskew <= 32'((straight_at - skewed_at) / CONTROL_PERIOD + 1), $sformatf(
+        "DESKEW_ERROR of path 0 is %0d after %0d cycles of %0d beats lane skew, expected 1 to %0d",
+        deskew, straight_at - skewed_at, CLOSURE_DESKEW_SKEW,
+        (straight_at - skewed_at) / CONTROL_PERIOD + 1));
+  wait_until_up("path 0 back from the skew", up);
+  if (!up) return;
+  reg_read(closure_rx_cnt(0, CLOSURE_RX_DESKEW_ERROR), after[0][0]);
+  reg_read(closure_rx_cnt(1, CLOSURE_RX_DESKEW_ERROR), after[1][0]);
+  check(after[0][0] >= deskew && after[0][0] <= deskew + 1 && after[1][0] == 0, $sformatf(
+        "DESKEW_ERROR after the skew was removed: %0d on path 0 (was %0d), %0d on path 1",
+        after[0][0], deskew, after[1][0]));
+  run_cycles(1000);
+  drain("receive counters", drained);
+endtask
+
+task automatic closure_escalation_status();
+  bit up;
+  bit drained;
+  int overflow;
+  int escalated;
+  int soft_ok;
+  int soft_fail;
+  int most;
+  bit nonzero;
+  logic [31:0] status;
+  logic [31:0] refused;
+  clear_layout();
+  for (int p = 0; p < PATHS; p++) add_path(p, p / 2, p % 2);
+  route_over_bundles();
+  soft_start(up);
+  if (!up) return;
+  reg_read(CLOSURE_ESC_STATUS, status);
+  reg_read(CLOSURE_ESC_REFUSED, refused);
+  check(status == 0 && refused == 0, $sformatf(
+        "ESC_STATUS 0x%08h and ESC_REFUSED %0d before any escalation", status, refused));
+  for (int b = 0; b < BUNDLES; b++) soft_load(b, SOFT_SQUARE);
+  set_traffic(1'b1, 0, 500);
+  run_cycles(1000);
+
+  // Two soft-damaged blocks on every path at once, with the queue polled
+  for (int b = 0; b < BUNDLES; b++)
+    for (int i = 0; i < 2; i++)
+      repeat (OVERFLOW_PER_PATH) `ON_PARTNER(b, request_loss(LOSS_DATA, i, ANY, ANY, ANY, DAMAGE_SOFT))
+  most = 0;
+  nonzero = 1'b0;
+  for (int poll = 0; poll < 600; poll++) begin
+    reg_read(CLOSURE_ESC_STATUS, status);
+    if (status[2:0] != 0) nonzero = 1'b1;
+    if (int'(status[2:0]) > most) most = int'(status[2:0]);
+    check(status[31:3] == 0, $sformatf("ESC_STATUS 0x%08h has bits set above OCCUPANCY", status));
+  end
+  wait_losses_applied(2000, "soft damage");
+  run_cycles(SOFT_SETTLE);
+  drain("escalation status", drained);
+
+  sum_counter(CNT_ESCALATED, escalated);
+  sum_counter(CNT_SOFT_OK, soft_ok);
+  sum_counter(CNT_SOFT_FAIL, soft_fail);
+  sum_counter(CNT_OVERFLOW, overflow);
+  reg_read(CLOSURE_ESC_REFUSED, refused);
+  reg_read(CLOSURE_ESC_STATUS, status);
+  $display("tb_top_link: %0d escalations, %0d soft results, %0d overflows, ESC_REFUSED %0d, most queue entries seen %0d",
+           escalated, soft_ok + soft_fail, overflow, refused, most);
+  check(escalated == PATHS * OVERFLOW_PER_PATH && soft_ok + soft_fail + overflow == escalated,
+        $sformatf("%0d escalations end in %0d soft results and %0d overflows", escalated,
+                  soft_ok + soft_fail, overflow));
+  check(overflow >= 1 && refused >= 1 && int'(refused) <= overflow, $sformatf(
+        "ESC_REFUSED %0d against %0d overflows, expected 1 to the overflow count", refused, overflow));
+  check(nonzero && most <= 4, $sformatf("ESC_STATUS occupancy seen up to %0d during %0d escalations",
+                                        most, escalated));
+  check(status == 0, $sformatf("ESC_STATUS 0x%08h with the queue idle", status));
+endtask
+
+// Half-iterations that the generator's header reports for a pattern file
+task automatic closure_model_half_iterations(input string file, output int count);
+  int handle;
+  int low;
+  int high;
+  string line;
+  string text;
+  count = -1;
+  handle = $fopen({soft_case_dir, "/", file}, "r");
+  check(handle != 0, $sformatf("cannot open %s/%s", soft_case_dir, file));
+  if (handle == 0) return;
+  while (!$feof(handle) && count < 0) begin
+    void'($fgets(line, handle));
+    for (int i = 0; i + 16 <= line.len(); i++) begin
+      if (line.substr(i, i + 15) != "half-iterations ") continue;
+      text = line.substr(i, line.len() - 1);
+      if ($sscanf(text, "half-iterations on %*d random data flits: %d to %d", low, high) == 2 &&
+          low == high)
+        count = low;
+    end
+  end
+  $fclose(handle);
+  check(count > 0, $sformatf("no single half-iteration count in the header of %s", file));
+endtask
+
+task automatic closure_soft_status();
+  bit up;
+  bit drained;
+  bit reached;
+  bit busy_seen;
+  int expected_long;
+  int expected_square;
+  int iterations[2];
+  logic [31:0] status[2];
+  closure_model_half_iterations(SOFT_LONG, expected_long);
+  closure_model_half_iterations(SOFT_SQUARE, expected_square);
+  closure_two_paths(4, up);
+  if (!up) return;
+  for (int d = 0; d < 2; d++) reg_read(closure_soft_status_reg(d), status[d]);
+  check(status[0] == 0 && status[1] == 0, $sformatf(
+        "SOFT_STATUS 0x%08h and 0x%08h before any soft decode", status[0], status[1]));
+  set_traffic(1'b1, 2, 500);
+  run_cycles(500);
+
+  // One block that the model clears after several half-iterations
+  soft_load(0, SOFT_LONG);
+  `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+  busy_seen = 1'b0;
+  for (int poll = 0; poll < 300 && !busy_seen; poll++) begin
+    for (int d = 0; d < 2; d++) begin
+      reg_read(closure_soft_status_reg(d), status[d]);
+      if (status[d][0]) busy_seen = 1'b1;
+    end
+  end
+  check(busy_seen, "no soft decoder showed BUSY while the damaged block was decoded");
+  soft_wait_counter(0, CNT_SOFT_OK, 1, reached);
+  run_cycles(20);
+  for (int d = 0; d < 2; d++) begin
+    reg_read(closure_soft_status_reg(d), status[d]);
+    iterations[d] = path_field(status[d], 4, 4);
+  end
+  check(!status[0][0] && !status[1][0] &&
+            ((iterations[0] == expected_long && iterations[1] == 0) ||
+             (iterations[1] == expected_long && iterations[0] == 0)), $sformatf(
+        "SOFT_STATUS 0x%08h and 0x%08h after one block, expected one decoder idle with %0d half-iterations (the fixed-point model's count) and the other zero",
+        status[0], status[1], expected_long));
+
+  // A second block that the model clears in one half-iteration
+  soft_load(0, SOFT_SQUARE);
+  `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+  soft_wait_counter(0, CNT_SOFT_OK, 2, reached);
+  run_cycles(20);
+  for (int d = 0; d < 2; d++) begin
+    reg_read(closure_soft_status_reg(d), status[d]);
+    iterations[d] = path_field(status[d], 4, 4);
+  end
+  check((iterations[0] == expected_square && (iterations[1] == expected_long || iterations[1] == 0)) ||
+            (iterations[1] == expected_square && (iterations[0] == expected_long || iterations[0] == 0)),
+        $sformatf("SOFT_STATUS 0x%08h and 0x%08h after a second block of %0d half-iterations",
+                  status[0], status[1], expected_square));
+  drain("soft status", drained);
+endtask
+
+task automatic closure_path_queue();
+  bit up;
+  bit drained;
+  bit reached;
+  bit pending_seen;
+  int sent[PATHS];
+  int data;
+  int open_psns;
+  logic [31:0] queue[PATHS];
+  clear_layout();
+  for (int p = 0; p < 4; p++) add_path(p, p / 2, p % 2);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(4);
+  start("bring-up", up);
+  if (!up) return;
+  control_no_leader();
+  reg_write(REG_LOAD, LOAD_NEVER_LOW);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  drain("before", drained);
+  if (!drained) return;
+  run_cycles(300);
+  for (int p = 0; p < 4; p++) begin
+    reg_read(closure_path_queue_reg(p), queue[p]);
+    check(queue[p] == 0, $sformatf("PATH_QUEUE[%0d] 0x%08h with every flit acknowledged", p,
+                                   queue[p]));
+  end
+
+  // Partner 0 sends to bundle 1 while no ACK from partner 1 reaches the
+  // block, then the source stops
+  g_bundle[0].u_source.dest_mask = dests_of(1);
+  u_latency.clear();
+  closure_mute(2, 1'b1, 1'b1);
+  closure_mute(3, 1'b1, 1'b1);
+  set_traffic(1'b1, 0, 500);
+  g_bundle[1].u_source.enable = 1'b0;
+  run_cycles(CLOSURE_MUTE_TRAFFIC);
+  set_traffic(1'b0, 0, 0);
+  run_cycles(100);
+  for (int p = 2; p < 4; p++) begin
+    sent[p] = u_latency.tx_data_blocks[p];
+    reg_read(closure_path_queue_reg(p), queue[p]);
+    data = path_field(queue[p], 8, 6);
+    open_psns = path_field(queue[p], 16, 7);
+    check(sent[p] > 0 && data == open_psns && data >= sent[p] &&
+              data <= sent[p] + CLOSURE_INFLIGHT_MAX && data <= `TRO_REPLAY_ENTRIES, $sformatf(
+          "PATH_QUEUE[%0d] 0x%08h: %0d data entries and %0d open PSNs, the block sent %0d data flits unacknowledged",
+          p, queue[p], data, open_psns, sent[p]));
+    check(u_latency.tx_data_blocks[p] == sent[p], $sformatf("path %0d sent data around the read",
+                                                           p));
+  end
+  closure_mute(2, 1'b1, 1'b0);
+  closure_mute(3, 1'b1, 1'b0);
+  g_bundle[0].u_source.dest_mask = '1;
+  run_cycles(500);
+  for (int p = 2; p < 4; p++) begin
+    reg_read(closure_path_queue_reg(p), queue[p]);
+    check(queue[p] == 0, $sformatf("PATH_QUEUE[%0d] 0x%08h after the ACKs came back", p, queue[p]));
+  end
+
+  // A block of path 0 in soft decoding is pending on path 0 alone
+  soft_load(0, SOFT_LONG);
+  set_traffic(1'b1, 2, 500);
+  `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+  pending_seen = 1'b0;
+  for (int poll = 0; poll < 300 && !pending_seen; poll++) begin
+    for (int p = 0; p < 2; p++) reg_read(closure_path_queue_reg(p), queue[p]);
+    if (queue[0][2:0] == 1) pending_seen = 1'b1;
+    check(queue[0][2:0] <= 1 && queue[1][2:0] == 0, $sformatf(
+          "PENDING %0d on path 0 and %0d on path 1 with one escalated block", queue[0][2:0],
+          queue[1][2:0]));
+  end
+  check(pending_seen, "PATH_QUEUE[0] never showed the escalated block pending");
+  soft_wait_counter(0, CNT_SOFT_OK, 1, reached);
+  run_cycles(20);
+  reg_read(closure_path_queue_reg(0), queue[0]);
+  check(queue[0][2:0] == 0, $sformatf("PATH_QUEUE[0] 0x%08h after the soft result", queue[0]));
+  drain("path queue", drained);
+endtask
+
+// Flits partner b holds unreleased on one VC
+function automatic int closure_held(input int b, input int vc);
+  int count;
+  count = 0;
+  for (int bsn = 0; bsn < (1 << `TRO_BSN_W); bsn++)
+    case (b)
+      0: if (`PARTNER(0).store_full[vc][bsn]) count++;
+      default: if (`PARTNER(1).store_full[vc][bsn]) count++;
+    endcase
+  return count;
+endfunction
+
+task automatic closure_backlog();
+  bit up;
+  bit drained;
+  int sent_start[VCS];
+  int expected;
+  int held;
+  logic [31:0] backlog[BUNDLES][VCS];
+  logic [31:0] again;
+  clear_layout();
+  for (int p = 0; p < 4; p++) add_path(p, p / 2, p % 2);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(4);
+  start("bring-up", up);
+  if (!up) return;
+  control_no_leader();
+  reg_write(REG_LOAD, LOAD_NEVER_LOW);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  drain("before", drained);
+  if (!drained) return;
+  for (int b = 0; b < 2; b++)
+    for (int vc = 0; vc < VCS; vc++) begin
+      reg_read(closure_backlog_reg(b, vc), backlog[b][vc]);
+      check(backlog[b][vc] == 0, $sformatf("BACKLOG[%0d][%0d] %0d with nothing queued", b, vc,
+                                           backlog[b][vc]));
+    end
+
+  // Partner 1 stops releasing, so output bundle 1 runs out of credit while
+  // partner 0 sends to it until the block's own credits run out
+  for (int vc = 0; vc < VCS; vc++) sent_start[vc] = `PARTNER(0).flits_sent[vc];
+  pt_hold[1] = 1'b1;
+  g_bundle[0].u_source.dest_mask = dests_of(1);
+  set_traffic(1'b1, 0, 500);
+  g_bundle[1].u_source.enable = 1'b0;
+  run_cycles(CLOSURE_HELD);
+  for (int vc = 0; vc < VCS; vc++) begin
+    reg_read(closure_backlog_reg(1, vc), backlog[1][vc]);
+    reg_read(closure_backlog_reg(0, vc), backlog[0][vc]);
+    held = closure_held(1, vc);
+    expected = `PARTNER(0).flits_sent[vc] - sent_start[vc] - held;
+    run_cycles(100);
+    reg_read(closure_backlog_reg(1, vc), again);
+    check(again == backlog[1][vc], $sformatf("BACKLOG[1][%0d] moved from %0d to %0d while blocked",
+                                             vc, backlog[1][vc], again));
+    check(int'(backlog[1][vc]) == expected && expected > 0, $sformatf(
+          "BACKLOG[1][%0d] %0d, expected %0d: partner 0 sent %0d, partner 1 holds %0d", vc,
+          backlog[1][vc], expected, `PARTNER(0).flits_sent[vc] - sent_start[vc], held));
+    check(backlog[0][vc] == 0, $sformatf("BACKLOG[0][%0d] %0d with no traffic to bundle 0", vc,
+                                         backlog[0][vc]));
+  end
+  pt_hold[1] = 1'b0;
+  g_bundle[0].u_source.dest_mask = '1;
+  run_cycles(2000);
+  drain("backlog", drained);
+  for (int vc = 0; vc < VCS; vc++) begin
+    reg_read(closure_backlog_reg(1, vc), backlog[1][vc]);
+    check(backlog[1][vc] == 0, $sformatf("BACKLOG[1][%0d] %0d after the output was released", vc,
+                                         backlog[1][vc]));
+  end
+endtask
+
+// 6. Replay path choice: bundle 0 on paths 0 to 2. The partner loses
+// received flits of path 0, one at a time, and each replay is counted on
+// the path that sent it.
+
+task automatic closure_three_paths(output bit up);
+  clear_layout();
+  add_path(0, 0, 0);
+  add_path(1, 0, 1);
+  add_path(2, 0, 2);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  set_all_skews(4);
+  start("bring-up", up);
+  if (!up) return;
+  control_no_leader();
+  reg_write(REG_LOAD, LOAD_NEVER_LOW);
+endtask
+
+task automatic closure_replays(input int count, output int on_path[3]);
+  int earlier[3];
+  int after[3];
+  int total;
+  int waited;
+  for (int p = 0; p < 3; p++) read_counter(p, CNT_REPLAY, earlier[p]);
+  for (int i = 0; i < count; i++) begin
+    g_bundle[0].u_partner.request_rx_loss(RX_LOSS_DATA, 0, ANY, ANY, ANY);
+    waited = 0;
+    total = 0;
+    while (waited < CLOSURE_EVENT_LIMIT && total < i + 1) begin
+      run_cycles(32);
+      waited += 32;
+      total = 0;
+      for (int p = 0; p < 3; p++) begin
+        read_counter(p, CNT_REPLAY, after[p]);
+        total += after[p] - earlier[p];
+      end
+    end
+    check(total >= i + 1, $sformatf("loss %0d on path 0 was not replayed", i));
+  end
+  for (int p = 0; p < 3; p++) begin
+    read_counter(p, CNT_REPLAY, after[p]);
+    on_path[p] = after[p] - earlier[p];
+  end
+  $display("tb_top_link: %0d replays: %0d on path 0, %0d on path 1, %0d on path 2", count,
+           on_path[0], on_path[1], on_path[2]);
+endtask
+
+task automatic closure_replay_health();
+  bit up;
+  bit drained;
+  int on_path[3];
+  logic [31:0] status[3];
+  watchdog_limit = 80000;
+  closure_three_paths(up);
+  if (!up) return;
+  reg_write(CLOSURE_DEGRADE, CLOSURE_DEGRADE_NEVER);
+  set_traffic(1'b1, 2, 500);
+
+  // Path 1 ACTIVE with a figure from its noisy line in, path 2 DEGRADED by
+  // the partner's view of the noisy line out of it, with a figure of zero
+  ber_up[1] = CLOSURE_ACTIVE_BER;
+  ber_down[2] = CLOSURE_DEGRADED_BER;
+  line_serial++;
+  run_cycles(CLOSURE_SETTLE);
+  for (int p = 1; p < 3; p++) reg_read(reg_path_status(p), status[p]);
+  $display("tb_top_link: path 1 status 0x%08h, path 2 status 0x%08h", status[1], status[2]);
+  check(path_field(status[1], 0, 3) == STATE_ACTIVE && path_field(status[2], 0, 3) == STATE_DEGRADED &&
+            path_field(status[1], 16, 16) > path_field(status[2], 16, 16), $sformatf(
+        "setup: path 1 status 0x%08h should be ACTIVE with the higher figure, path 2 status 0x%08h DEGRADED",
+        status[1], status[2]));
+  closure_replays(CLOSURE_REPLAYS, on_path);
+  check(on_path[1] == CLOSURE_REPLAYS && on_path[2] == 0, $sformatf(
+        "ACTIVE over DEGRADED: %0d replays on ACTIVE path 1 and %0d on DEGRADED path 2, expected all %0d on path 1",
+        on_path[1], on_path[2], CLOSURE_REPLAYS));
+
+  // Both ACTIVE: the lower figure wins
+  ber_down[2] = 0.0;
+  line_serial++;
+  run_cycles(2 * CLOSURE_SETTLE);
+  for (int p = 1; p < 3; p++) reg_read(reg_path_status(p), status[p]);
+  $display("tb_top_link: path 1 status 0x%08h, path 2 status 0x%08h", status[1], status[2]);
+  check(path_field(status[1], 0, 3) == STATE_ACTIVE && path_field(status[2], 0, 3) == STATE_ACTIVE &&
+            path_field(status[1], 16, 16) > path_field(status[2], 16, 16), $sformatf(
+        "setup: paths 1 and 2 should both be ACTIVE with path 2 lower, status 0x%08h and 0x%08h",
+        status[1], status[2]));
+  closure_replays(CLOSURE_REPLAYS, on_path);
+  check(on_path[2] == CLOSURE_REPLAYS && on_path[1] == 0, $sformatf(
+        "lower H: %0d replays on path 1 and %0d on path 2 (lower H), expected all %0d on path 2",
+        on_path[1], on_path[2], CLOSURE_REPLAYS));
+  ber_up[1] = 0.0;
+  line_serial++;
+  drain("replay by health", drained);
+endtask
+
+task automatic closure_replay_round_robin();
+  bit up;
+  bit drained;
+  int on_path[3];
+  logic [31:0] status[3];
+  closure_three_paths(up);
+  if (!up) return;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  for (int p = 1; p < 3; p++) reg_read(reg_path_status(p), status[p]);
+  check(path_field(status[1], 0, 3) == STATE_ACTIVE && path_field(status[2], 0, 3) == STATE_ACTIVE &&
+            path_field(status[1], 16, 16) == 0 && path_field(status[2], 16, 16) == 0, $sformatf(
+        "setup: paths 1 and 2 should be ACTIVE with H zero, status 0x%08h and 0x%08h", status[1],
+        status[2]));
+  closure_replays(CLOSURE_REPLAYS, on_path);
+  check(on_path[0] == 0 && on_path[1] + on_path[2] == CLOSURE_REPLAYS &&
+            on_path[1] - on_path[2] <= 1 && on_path[2] - on_path[1] <= 1, $sformatf(
+        "tied alternates: %0d replays on path 1 and %0d on path 2, expected them to alternate",
+        on_path[1], on_path[2]));
+  drain("replay round robin", drained);
+endtask
