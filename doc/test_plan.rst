@@ -370,11 +370,13 @@ blocks, which fail the CRC.
        the release.
    * - 93
      - ``closure_replay_health``
-     - Three paths. Path 1 is ACTIVE with a figure from noise into it, and
-       path 2 is DEGRADED through the partner's view with a figure of zero
+     - Three paths. Path 2 is ACTIVE with a figure from noise into it, and
+       path 1 is DEGRADED through the partner's view with a figure of zero
        (the block's own thresholds are out of reach). Six losses of path 0
-       flits must all be replayed on path 1. With the noise out of path 2
-       removed, both are ACTIVE and six more must go to path 2, the lower H.
+       flits must all be replayed on path 2. Then the noise moves to the
+       line into path 1, both are ACTIVE, and six more must go to path 2,
+       the lower H. Neither the lower position nor the lower figure alone
+       gives these answers.
    * - 94
      - ``closure_replay_round_robin``
      - Three clean paths with H zero. Six losses of path 0 flits must be

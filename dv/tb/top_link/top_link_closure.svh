@@ -868,6 +868,7 @@ endtask
 // Half-iterations that the generator's header reports for a pattern file
 task automatic closure_model_half_iterations(input string file, output int count);
   int handle;
+  int flits;
   int low;
   int high;
   string line;
@@ -881,7 +882,7 @@ task automatic closure_model_half_iterations(input string file, output int count
     for (int i = 0; i + 16 <= line.len(); i++) begin
       if (line.substr(i, i + 15) != "half-iterations ") continue;
       text = line.substr(i, line.len() - 1);
-      if ($sscanf(text, "half-iterations on %*d random data flits: %d to %d", low, high) == 2 &&
+      if ($sscanf(text, "half-iterations on %d random data flits: %d to %d", flits, low, high) == 3 &&
           low == high)
         count = low;
     end
@@ -1161,25 +1162,28 @@ task automatic closure_replay_health();
   reg_write(CLOSURE_DEGRADE, CLOSURE_DEGRADE_NEVER);
   set_traffic(1'b1, 2, 500);
 
-  // Path 1 ACTIVE with a figure from its noisy line in, path 2 DEGRADED by
-  // the partner's view of the noisy line out of it, with a figure of zero
-  ber_up[1] = CLOSURE_ACTIVE_BER;
-  ber_down[2] = CLOSURE_DEGRADED_BER;
+  // Path 2 ACTIVE with a figure from its noisy line in, path 1 DEGRADED by
+  // the partner's view of the noisy line out of it, with a figure of zero.
+  // Neither the lower position nor the lower figure picks path 2.
+  ber_up[2] = CLOSURE_ACTIVE_BER;
+  ber_down[1] = CLOSURE_DEGRADED_BER;
   line_serial++;
   run_cycles(CLOSURE_SETTLE);
   for (int p = 1; p < 3; p++) reg_read(reg_path_status(p), status[p]);
   $display("tb_top_link: path 1 status 0x%08h, path 2 status 0x%08h", status[1], status[2]);
-  check(path_field(status[1], 0, 3) == STATE_ACTIVE && path_field(status[2], 0, 3) == STATE_DEGRADED &&
-            path_field(status[1], 16, 16) > path_field(status[2], 16, 16), $sformatf(
-        "setup: path 1 status 0x%08h should be ACTIVE with the higher figure, path 2 status 0x%08h DEGRADED",
-        status[1], status[2]));
+  check(path_field(status[2], 0, 3) == STATE_ACTIVE && path_field(status[1], 0, 3) == STATE_DEGRADED &&
+            path_field(status[2], 16, 16) > path_field(status[1], 16, 16), $sformatf(
+        "setup: path 2 status 0x%08h should be ACTIVE with the higher figure, path 1 status 0x%08h DEGRADED",
+        status[2], status[1]));
   closure_replays(CLOSURE_REPLAYS, on_path);
-  check(on_path[1] == CLOSURE_REPLAYS && on_path[2] == 0, $sformatf(
-        "ACTIVE over DEGRADED: %0d replays on ACTIVE path 1 and %0d on DEGRADED path 2, expected all %0d on path 1",
+  check(on_path[2] == CLOSURE_REPLAYS && on_path[1] == 0, $sformatf(
+        "ACTIVE over DEGRADED: %0d replays on DEGRADED path 1 and %0d on ACTIVE path 2, expected all %0d on path 2",
         on_path[1], on_path[2], CLOSURE_REPLAYS));
 
-  // Both ACTIVE: the lower figure wins
-  ber_down[2] = 0.0;
+  // Both ACTIVE, path 1 now with the higher figure: the lower figure wins
+  ber_down[1] = 0.0;
+  ber_up[2] = 0.0;
+  ber_up[1] = CLOSURE_ACTIVE_BER;
   line_serial++;
   run_cycles(2 * CLOSURE_SETTLE);
   for (int p = 1; p < 3; p++) reg_read(reg_path_status(p), status[p]);
