@@ -80,7 +80,7 @@ endfunction
 task automatic closure_test(input int index);
   case (index)
     0: closure_soft_window(1'b1);
-    1: closure_soft_init_window();
+    1: closure_soft_window(1'b0);
     2: closure_silence(1'b1);
     3: closure_silence(1'b0);
     4: closure_link_state_gap(CLOSURE_GAP_STEPS, 0);
@@ -329,138 +329,6 @@ task automatic closure_soft_window(input bit by_timeout);
   end
   check(hit, $sformatf("no attempt stopped the bundle between a soft slot grant and its commit"));
   drain($sformatf("soft %s window", kind), drained);
-endtask
-
-// The initialization reaches the block in a block of the partner's, so its
-// stop falls on an 8-cycle grid. Path 0, which carries the damaged flit, is
-// muted around the trigger, so the partner's word arrives on path 1 alone,
-// and a uniform lane delay on path 1 moves that grid onto the cycle after
-// the grant.
-task automatic closure_soft_init_window();
-  bit up;
-  bit drained;
-  bit seen;
-  bit hit;
-  longint damaged_at;
-  longint trigger_at;
-  longint stop_at;
-  int grant_offset;
-  int commit_offset;
-  int trigger_offset;
-  int stop_offset;
-  int delay;
-  int miss;
-  int remainder;
-  int commits;
-  int stops;
-  int losses;
-  logic [31:0] discards_before;
-  logic [31:0] discards;
-  watchdog_limit = 200000;
-  hit = 1'b0;
-  trigger_offset = 40;
-  delay = 0;
-  for (int round = 0; round < 3 && !hit; round++) begin
-    clear_layout();
-    add_path(0, 0, 0);
-    add_path(1, 0, 1);
-    route_over_bundles();
-    set_all_lines(0.0, 1000, 1000);
-    set_all_skews(0);
-    for (int lane = 0; lane < `TRO_LANES; lane++) skew_up[1][lane] = delay;
-    skew_serial++;
-    start("bring-up", up);
-    if (!up) return;
-    control_no_leader();
-    reg_write(REG_LOAD, LOAD_NEVER_LOW);
-    soft_load(0, SOFT_SQUARE);
-    set_traffic(1'b1, 2, 500);
-    run_cycles(1000);
-
-    // Grant and commit, counted from the damage
-    losses = `PARTNER(0).losses_done.size();
-    commits = tro_soft_commit_pkg::commit_cycles.size();
-    `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
-    closure_wait_damage(losses, damaged_at, seen);
-    if (!seen) return;
-    closure_wait_commit(commits, seen);
-    if (!seen) return;
-    grant_offset = int'(tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
-                        damaged_at);
-    commit_offset = int'(tro_soft_commit_pkg::commit_cycles[commits] - damaged_at);
-    $display("tb_top_link: round %0d, path 1 delayed %0d beats: soft flit granted %0d and committed %0d cycles after its damage",
-             round, delay, grant_offset, commit_offset);
-    run_cycles(1000);
-
-    // Up to four attempts, each moving the trigger by the stop's miss
-    for (int attempt = 0; attempt < 4 && !hit; attempt++) begin
-      reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards_before);
-      losses = `PARTNER(0).losses_done.size();
-      commits = tro_soft_commit_pkg::commit_cycles.size();
-      stops = tro_soft_commit_pkg::stop_cycles.size();
-      `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
-      closure_wait_damage(losses, damaged_at, seen);
-      if (!seen) return;
-      run_cycles(12);
-      closure_mute(0, 1'b1, 1'b1);
-      check(trigger_offset > 12 && cycle < damaged_at + longint'(trigger_offset), $sformatf(
-            "attempt %0d: the trigger %0d cycles after the damage came too late", attempt,
-            trigger_offset));
-      while (cycle < damaged_at + longint'(trigger_offset)) @(posedge clk);
-      u_scoreboard.allow_initialization_loss();
-      closure_trigger(1'b0, trigger_at);
-      closure_wait_commit(commits, seen);
-      if (!seen) return;
-      closure_wait_stop(stops, stop_at, seen);
-      run_cycles(20);
-      closure_mute(0, 1'b1, 1'b0);
-      if (!seen) return;
-      stop_offset = int'(stop_at - damaged_at);
-      hit = tro_soft_commit_pkg::commit_stopped[commits] &&
-          stop_at > tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1];
-      $display("tb_top_link: round %0d attempt %0d: trigger %0d, grant %0d, stop %0d, commit %0d with keep %0d",
-               round, attempt, trigger_offset,
-               tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1] -
-               damaged_at, stop_offset, tro_soft_commit_pkg::commit_cycles[commits] - damaged_at,
-               tro_soft_commit_pkg::commit_keeps[commits]);
-      if (hit) begin
-        check(!tro_soft_commit_pkg::commit_keeps[commits], $sformatf(
-              "attempt %0d: the soft-decoded flit was kept although the initialization came between its slot grant and its commit",
-              attempt));
-        run_cycles(200);
-        reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards);
-        check(discards > discards_before, $sformatf(
-              "attempt %0d: INIT_DISCARD stayed at %0d after the initialization dropped the soft-decoded flit",
-              attempt, discards));
-      end
-      wait_until_up($sformatf("round %0d after attempt %0d", round, attempt), up);
-      if (!up) return;
-      run_cycles(3000);
-
-      // The next trigger moves by the miss in whole blocks, and a remainder
-      // goes into path 1's lane delay for the next round
-      miss = grant_offset + 1 - stop_offset;
-      remainder = (miss % 8 + 8) % 8;
-      trigger_offset += miss - remainder;
-      if (remainder != 0) begin
-        delay += remainder;
-        if (delay >= 8) begin
-          delay -= 8;
-          trigger_offset += 8;
-        end
-        break;
-      end
-    end
-    if (!hit) begin
-      drain($sformatf("round %0d", round), drained);
-      u_scoreboard.final_check();
-      check(u_scoreboard.failed == 0, $sformatf(
-            "round %0d: %0d delivery errors before the next round's reset", round,
-            u_scoreboard.failed));
-    end
-  end
-  check(hit, "no attempt stopped the bundle between a soft slot grant and its commit");
-  drain("soft initialization window", drained);
 endtask
 
 // 2. Receive silence: the line keeps its markers but carries no good block
