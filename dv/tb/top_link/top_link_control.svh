@@ -118,8 +118,10 @@ function automatic control_reg_t control_reg_of(input int address);
     'h014: r.access = CONTROL_RO;
     'h018: begin r.access = CONTROL_RW; r.mask = 32'h000000ff; end
     'h01c: r.access = CONTROL_W1C;
-    'h020, 'h028, 'h02c: r.access = CONTROL_RO;
+    'h020: r.access = CONTROL_RO;
     'h024: r.access = CONTROL_COUNTER;
+    'h028: r.access = CONTROL_RO;
+    'h02c: r.access = CONTROL_RO;
     'h100: begin r.access = CONTROL_RW; r.reset = 32'h40201006; r.mask = 32'hffffff0f; end
     'h104: begin r.access = CONTROL_RW; r.reset = 32'h00200040; r.mask = 32'hffffffff; end
     'h108: begin r.access = CONTROL_RW; r.reset = 32'h00044000; r.mask = 32'h000fffff; end
@@ -163,8 +165,8 @@ function automatic control_reg_t control_reg_of(input int address);
     offset = (address - 'h400) % 'h20;
     if (offset < 4 * 5) r.access = CONTROL_COUNTER;
   end
-  if ((address >= 'h500 && address < 'h520) || (address >= 'h540 && address < 'h560))
-    r.access = CONTROL_RO;
+  if (address >= 'h500 && address < 'h520) r.access = CONTROL_RO;
+  if (address >= 'h540 && address < 'h560) r.access = CONTROL_RO;
   if (address >= 'h580 && address < 'h5c0) r.access = CONTROL_COUNTER;
   return r;
 endfunction
