@@ -1,4 +1,9 @@
 // Checker for tro_ram_1r1w: address range and read data, new data on a collision
+
+// The wrapper has no reset, so the bench names the net that resets the logic
+// around it (TRO_RAM_CHK_RESET_N in its file list). Until that net has been
+// low at a clock edge the controls may hold a random start state, and the
+// checker neither tracks writes nor checks anything.
 module tro_ram_1r1w_chk #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 64,
@@ -17,16 +22,20 @@ module tro_ram_1r1w_chk #(
   logic written[DEPTH];
   logic read_check;
   logic [WIDTH-1:0] read_expect;
+  logic reset_seen;
 
   initial begin
     for (int index = 0; index < DEPTH; index++) written[index] = 1'b0;
     read_check = 1'b0;
+    reset_seen = 1'b0;
   end
+
+  always @(posedge clk) if (!`TRO_RAM_CHK_RESET_N) reset_seen <= 1'b1;
 
   // Shadow array
   always @(posedge clk) begin
     read_check <= 1'b0;
-    if (rd_en && (int'(rd_addr) < DEPTH)) begin
+    if (reset_seen && rd_en && (int'(rd_addr) < DEPTH)) begin
       if (wr_en && (wr_addr == rd_addr)) begin
         read_check  <= 1'b1;
         read_expect <= wr_data;
@@ -35,7 +44,7 @@ module tro_ram_1r1w_chk #(
         read_expect <= shadow[rd_addr];
       end
     end
-    if (wr_en && (int'(wr_addr) < DEPTH)) begin
+    if (reset_seen && wr_en && (int'(wr_addr) < DEPTH)) begin
       shadow[wr_addr]  <= wr_data;
       written[wr_addr] <= 1'b1;
     end
@@ -48,21 +57,17 @@ module tro_ram_1r1w_chk #(
   end
 
   a_control_known :
-  assert property (@(posedge clk) !$isunknown(
-      {rd_en, wr_en}
-  ) && (rd_en -> !$isunknown(
-      rd_addr
-  )) && (wr_en -> !$isunknown(
-      wr_addr
-  )))
+  assert property (@(posedge clk) reset_seen |->
+      !$isunknown({rd_en, wr_en}) && (rd_en -> !$isunknown(rd_addr)) &&
+      (wr_en -> !$isunknown(wr_addr)))
   else $error("tro_ram_1r1w: unknown control");
 
   a_read_range :
-  assert property (@(posedge clk) rd_en |-> int'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) reset_seen && rd_en |-> int'(rd_addr) < DEPTH)
   else $error("tro_ram_1r1w: read address %0d beyond depth %0d", rd_addr, DEPTH);
 
   a_write_range :
-  assert property (@(posedge clk) wr_en |-> int'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) reset_seen && wr_en |-> int'(wr_addr) < DEPTH)
   else $error("tro_ram_1r1w: write address %0d beyond depth %0d", wr_addr, DEPTH);
 
   a_read_data :

@@ -1,4 +1,9 @@
 // Checker for tro_ram_sp: address range and read data against a shadow array
+
+// The wrapper has no reset, so the bench names the net that resets the logic
+// around it (TRO_RAM_CHK_RESET_N in its file list). Until that net has been
+// low at a clock edge the controls may hold a random start state, and the
+// checker neither tracks writes nor checks anything.
 module tro_ram_sp_chk #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 64,
@@ -16,16 +21,20 @@ module tro_ram_sp_chk #(
   logic written[DEPTH];
   logic read_check;
   logic [WIDTH-1:0] read_expect;
+  logic reset_seen;
 
   initial begin
     for (int index = 0; index < DEPTH; index++) written[index] = 1'b0;
     read_check = 1'b0;
+    reset_seen = 1'b0;
   end
+
+  always @(posedge clk) if (!`TRO_RAM_CHK_RESET_N) reset_seen <= 1'b1;
 
   // Shadow array
   always @(posedge clk) begin
     read_check <= 1'b0;
-    if (en && (int'(addr) < DEPTH)) begin
+    if (reset_seen && en && (int'(addr) < DEPTH)) begin
       if (we) begin
         shadow[addr]  <= wdata;
         written[addr] <= 1'b1;
@@ -43,11 +52,11 @@ module tro_ram_sp_chk #(
   end
 
   a_control_known :
-  assert property (@(posedge clk) !$isunknown(en) && (en -> !$isunknown({we, addr})))
+  assert property (@(posedge clk) reset_seen |-> !$isunknown(en) && (en -> !$isunknown({we, addr})))
   else $error("tro_ram_sp: unknown control");
 
   a_address_range :
-  assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
+  assert property (@(posedge clk) reset_seen && en |-> int'(addr) < DEPTH)
   else $error("tro_ram_sp: address %0d beyond depth %0d", addr, DEPTH);
 
   a_read_data :

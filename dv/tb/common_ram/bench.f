@@ -1,3 +1,4 @@
++define+TRO_RAM_CHK_RESET_N=1'b0
 -f rtl/common.f
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v

@@ -1,3 +1,4 @@
++define+TRO_RAM_CHK_RESET_N=tb_flit_store.rst_n
 -f rtl/common.f
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
@@ -12,6 +13,8 @@ dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_256x32.v
 dv/macros/fakeregfile_128x64.v
 dv/checkers/tro_flit_store_chk.sv
+dv/checkers/tro_ram_sp_chk.sv
+dv/checkers/tro_ram_1r1w_chk.sv
 dv/tb/flit_store/flit_store_pkg.sv
 dv/tb/flit_store/flit_store_writer.sv
 dv/tb/flit_store/flit_store_reader.sv

@@ -1,3 +1,4 @@
++define+TRO_RAM_CHK_RESET_N=tb_hard_decoder.rst_n
 -f rtl/common.f
 -f rtl/path.f
 dv/macros/fakeram7_128x64.v
@@ -8,6 +9,8 @@ dv/macros/fakeram7_64x256.v
 dv/macros/fakeregfile_128x64.v
 dv/checkers/tro_hard_decoder_chk.sv
 dv/checkers/tro_rx_adapter_chk.sv
+dv/checkers/tro_ram_sp_chk.sv
+dv/checkers/tro_ram_1r1w_chk.sv
 dv/bfm/tro_esc_responder_bfm.sv
 dv/bfm/tro_phy_lane_bfm.sv
 dv/bfm/tro_hard_decoder_mon.sv

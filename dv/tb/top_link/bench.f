@@ -1,3 +1,4 @@
++define+TRO_RAM_CHK_RESET_N=tb_top_link.dut_rst_n
 -f rtl/top.f
 dv/macros/fakeram7_128x64.v
 dv/macros/fakeram7_2048x39.v
@@ -27,6 +28,8 @@ dv/checkers/tro_soft_decoder_chk.sv
 dv/checkers/tro_soft_rx_chk.sv
 dv/checkers/tro_switch_sched_chk.sv
 dv/checkers/tro_top_chk.sv
+dv/checkers/tro_ram_sp_chk.sv
+dv/checkers/tro_ram_1r1w_chk.sv
 dv/bfm/tro_partner_codec_pkg.sv
 dv/bfm/tro_phy_lane_bfm.sv
 dv/bfm/tro_partner_line.sv
