@@ -353,14 +353,85 @@ module tb_csr;
   bit sampled_write;
   error_e sampled_reason;
 
+  // The enums are int-typed, so every coverpoint names its bins. Automatic
+  // bins would split the whole int range, and most of them could never be hit.
   covergroup access_cg;
-    coverpoint sampled_group;
-    coverpoint sampled_write;
-    coverpoint sampled_reason;
-    cross sampled_group, sampled_write;
+    group_cp: coverpoint sampled_group {
+      bins ident = {GroupIdent};
+      bins leader = {GroupLeader};
+      bins irq = {GroupIrq};
+      bins path_cfg = {GroupPathCfg};
+      bins path_status = {GroupPathStatus};
+      bins route = {GroupRoute};
+      bins reserve = {GroupReserve};
+      bins bundle_status = {GroupBundleStatus};
+      bins settings = {GroupSettings};
+      bins path_cnt = {GroupPathCnt};
+      bins bundle_cnt = {GroupBundleCnt};
+      bins unmapped = {GroupUnmapped};
+    }
+    write_cp: coverpoint sampled_write {
+      bins read = {1'b0};
+      bins write = {1'b1};
+    }
+    reason_cp: coverpoint sampled_reason {
+      bins none = {ErrorNone};
+      bins unmapped = {ErrorUnmapped};
+      bins unaligned = {ErrorUnaligned};
+      bins place_not_down = {ErrorPlaceNotDown};
+      bins place_pending = {ErrorPlacePending};
+      bins place_taken = {ErrorPlaceTaken};
+      bins reserve_zero = {ErrorReserveZero};
+      bins reserve_window = {ErrorReserveWindow};
+      bins reserve_sum = {ErrorReserveSum};
+      bins zero_setting = {ErrorZeroSetting};
+    }
+    group_write: cross group_cp, write_cp;
   endgroup
 
   access_cg access_coverage = new();
+
+  // Events of the port protocol, the counters and the interrupt line
+  typedef enum int {
+    EventBackToBack,
+    EventWaitState,
+    EventFirstCycleRead,
+    EventFirstCycleWrite,
+    EventResetInSetup,
+    EventResetInAccess,
+    EventResetUnderEvents,
+    EventSetMeetsClear,
+    EventWriteMeetsIncrement,
+    EventSaturation,
+    EventTimeoutWithoutDiscard,
+    EventIrqRise,
+    EventIrqFall,
+    EventReadSetupValue,
+    EventCount
+  } event_e;
+
+  event_e sampled_event;
+
+  covergroup event_cg;
+    event_cp: coverpoint sampled_event {
+      bins back_to_back = {EventBackToBack};
+      bins wait_state = {EventWaitState};
+      bins first_cycle_read = {EventFirstCycleRead};
+      bins first_cycle_write = {EventFirstCycleWrite};
+      bins reset_in_setup = {EventResetInSetup};
+      bins reset_in_access = {EventResetInAccess};
+      bins reset_under_events = {EventResetUnderEvents};
+      bins set_meets_clear = {EventSetMeetsClear};
+      bins write_meets_increment = {EventWriteMeetsIncrement};
+      bins saturation = {EventSaturation};
+      bins timeout_without_discard = {EventTimeoutWithoutDiscard};
+      bins irq_rise = {EventIrqRise};
+      bins irq_fall = {EventIrqFall};
+      bins read_setup_value = {EventReadSetupValue};
+    }
+  endgroup
+
+  event_cg event_coverage = new();
 
   int cover_read[GroupCount];
   int cover_write[GroupCount];
@@ -402,6 +473,42 @@ module tb_csr;
   bit last_irq = 1'b0;
 
   always @(posedge clk) reset_sampled <= !rst_n;
+
+  // Event counts move at the falling edge. Each one that rose since the last
+  // rising edge is sampled once into the event covergroup.
+  int event_seen[EventCount];
+
+  initial foreach (event_seen[kind]) event_seen[kind] = 0;
+
+  function automatic int event_count(input event_e kind);
+    case (kind)
+      EventBackToBack: return cover_back_to_back;
+      EventWaitState: return cover_wait_states;
+      EventFirstCycleRead: return cover_first_cycle_read;
+      EventFirstCycleWrite: return cover_first_cycle_write;
+      EventResetInSetup: return cover_reset_in_setup;
+      EventResetInAccess: return cover_reset_in_access;
+      EventResetUnderEvents: return cover_reset_under_events;
+      EventSetMeetsClear: return cover_set_meets_clear;
+      EventWriteMeetsIncrement: return cover_write_meets_increment;
+      EventSaturation: return cover_saturation;
+      EventTimeoutWithoutDiscard: return cover_timeout_without_discard;
+      EventIrqRise: return cover_irq_rise;
+      EventIrqFall: return cover_irq_fall;
+      EventReadSetupValue: return cover_read_setup_value;
+      default: return 0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    for (int kind = 0; kind < EventCount; kind++) begin
+      if (event_count(event_e'(kind)) != event_seen[kind]) begin
+        event_seen[kind] = event_count(event_e'(kind));
+        sampled_event = event_e'(kind);
+        event_coverage.sample();
+      end
+    end
+  end
 
   // Adapter from the ports to the fields, counters and bits of the map
   function automatic void load_inputs();
