@@ -1393,11 +1393,13 @@ module tb_top_link;
   `include "top_link_soft.svh"
   `include "top_link_power.svh"
   `include "top_link_control.svh"
+  `include "top_link_random.svh"
 
   function automatic int group_of(input int seed);
     if (seed >= SEED_SOFT && seed < SEED_POWER) return SEED_SOFT;
     if (seed >= SEED_POWER && seed < SEED_CONTROL) return SEED_POWER;
     if (seed >= SEED_CONTROL && seed < SEED_GROUPS_END) return SEED_CONTROL;
+    if (seed >= SEED_MIXED) return SEED_MIXED;
     return 0;
   endfunction
 
@@ -1410,6 +1412,7 @@ module tb_top_link;
       SEED_SOFT: test_name = soft_test_name(seed_value - SEED_SOFT);
       SEED_POWER: test_name = power_test_name(seed_value - SEED_POWER);
       SEED_CONTROL: test_name = control_test_name(seed_value - SEED_CONTROL);
+      SEED_MIXED: test_name = "random_mixed";
       TEST_SMOKE: test_name = "smoke";
       TEST_EIGHT_PATHS: test_name = "eight_paths";
       TEST_LATENCY: test_name = "latency";
@@ -1454,6 +1457,7 @@ module tb_top_link;
       SEED_SOFT: soft_test(seed_value - SEED_SOFT);
       SEED_POWER: power_test(seed_value - SEED_POWER);
       SEED_CONTROL: control_test(seed_value - SEED_CONTROL);
+      SEED_MIXED: test_mixed();
       default: test_random();
     endcase
     final_checks();
