@@ -96,6 +96,23 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
+   * - Mixed random test at the top (``top_link`` seeds 100 and up)
+     - runs
+     - Each seed draws a layout of two to four bundles, then runs six
+       events in a random order between stretches of uniform or bursty
+       traffic on both VCs, with PHY backpressure both ways and random
+       register reads. See the section on the mixed random test below.
+       ``make test`` runs seeds 100 to 107 and ``make regress`` seeds 100
+       to 163. Seeds 100 and 102 pass in the simulator from the random
+       start. Several others stop on an internal fault of the simulator's
+       optimizer and are listed in ``dv/known_failures``.
+   * - Random start state
+     - runs
+     - Every bench with design modules lists them, RAM wrappers and macro
+       models included, in its ``random_start`` file. The simulator starts
+       them from a random two-state value drawn from the seed, and Verilator
+       builds the bench with unique random initial values. The partner loop
+       bench has no design module.
    * - Register header (``dv/model/tests/test_register_header.py``)
      - runs
      - Addresses, reset values, field positions, interrupt bits, counter
@@ -391,6 +408,100 @@ replay buffer and the flit store at 4 entries, and every property is also a
 concurrent assertion run in simulation. Thirty one-line mutants, drawn once
 across the units, must each be caught by a named test, with at most two
 waived for a stated reason.
+
+Mixed random test
+~~~~~~~~~~~~~~~~~
+
+The mixed test (``dv/tb/top_link/top_link_random.svh``) puts many of the
+top-level cases on one seed, so that they meet in orders the directed tests
+never try. Every seed runs each event below once, in an order drawn from the
+seed. Between events the traffic, the line gaps and the PHY backpressure are
+drawn again. Checks come from the delivery scoreboard (every flit once and in
+order per source, VC and destination), the partner models (no protocol error,
+nothing beyond credit), the port rules of the bench and the bound checkers.
+Parking is held off outside its own event with a ``LOAD`` of 0x5000, so a
+light stretch of traffic never parks a path by surprise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Event
+     - Stimulus
+     - Checked
+   * - Noise
+     - Raw BER of 1e-4, 5e-4, 1e-3 or 2e-3 on the line into one or more
+       paths for 1,500 to 2,700 cycles. The partner's line stays clean,
+       because it decodes hard bits only.
+     - Bundles usable again afterwards
+   * - Escalation overflow
+     - Soft damage on at least ten blocks at once, spread over every path
+     - Every damaged block escalated, every escalation ended, at least one
+       refused
+   * - Lost ACK carriers
+     - Flits that carry ACK records lost both ways, with one data flit lost
+       or bad-CRC each way per bundle
+     - Every loss applied
+   * - Path down
+     - A partner restart, a disable and enable by register, a lane slip or
+       a dead line into the block, on a random path
+     - Every bundle usable again
+   * - Park and wake
+     - Light load with ``PARK_HOLD`` of two windows, then ``LOAD_HIGH`` of
+       one flit and full traffic
+     - A path parked within 12,000 cycles, none left parked 8,000 cycles
+       after the load rose
+   * - Reset
+     - The block alone reset under traffic for three to seven cycles, with
+       a read of ``ID`` in the first cycle after reset
+     - Every partner initializes its bundle again, the flits held at the
+       reset are the only ones missing
+
+The covergroup ``mixed_cg`` records the event, the noise level, the kind of
+path down and whether the traffic was bursty when each event began. Each
+seed hits every event bin, and the other bins are spread over the seeds.
+
+Covergroups
+~~~~~~~~~~~
+
+Verilator writes covergroup bins to its coverage data, which ``make
+coverage`` reads. Its ``get_coverage()`` returns 0 and it ignores
+``binsof``, so no bench reads its own coverage, and every coverpoint names
+its bins. This matters most in the register bench, whose sampled enums are
+int-typed: automatic bins would split the whole int range into 64 bins that
+could never be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Covergroup
+     - Bins
+     - Not hit, and why
+   * - ``access_cg`` (``csr``)
+     - Register group of the access (12), read or write (2), PSLVERR cause
+       or none (10), group crossed with read or write (24)
+     - none
+   * - ``event_cg`` (``csr``)
+     - Back-to-back transfers, wait state, read and write in the first
+       cycle after reset, reset in a setup and in an access phase, reset
+       under counter traffic, interrupt set meeting its clear, counter write
+       meeting an increment, saturation, bundle timeout with nothing to
+       discard, ``irq`` rise and fall, status read matching an earlier cycle
+       of its access (14)
+     - ``wait_state``: the register block answers every access without a
+       wait state. The specification now asks for one wait state, and the
+       bin is hit once that is built.
+   * - ``mixed_cg`` (``top_link`` seeds 100 and up)
+     - Event (6), noise level (4), kind of path down (4), uniform or bursty
+       traffic (2), event crossed with traffic kind (12)
+     - Not yet read from coverage data, because the top bench has not run
+       in Verilator with these seeds. Each seed hits every event bin. One
+       seed draws one noise level and one kind of path down, so those bins
+       and the cross need several seeds.
+
+The cover points of the other units are still counted by their benches,
+which fail when one is missed. They are not yet covergroups.
 
 Flit store proof
 ~~~~~~~~~~~~~~~~
