@@ -63,6 +63,7 @@ module tro_fs_credit #(
   reg [STREAMS*RET_W-1:0] return_reg;
   reg [STREAMS*OUT_W-1:0] outstanding_reg;
   reg [STREAMS*OUT_W-1:0] unused_reg;
+  reg [STREAMS-1:0] grant_last_reg;
   reg [STREAMS-1:0] used_reg;
   reg [EPOCH_W-1:0] epoch_reg;
   reg [STREAMS*USED_W-1:0] epoch_used_reg;
@@ -183,8 +184,10 @@ module tro_fs_credit #(
 
   // Outstanding, unused and cumulative counts. Both sums with and without
   // this cycle's grant are formed from flops, and the late grant only selects
-  // one. A flit stored with no unused credit left (a partner sending beyond
-  // its credit within the window) leaves the unused count at zero.
+  // one. The unused count takes the grant a cycle late, off the grant path,
+  // so a stream can get one shared credit past its idle limit. A flit stored
+  // with no unused credit left (a partner sending beyond its credit within
+  // the window) leaves the unused count at zero.
   reg [RANK_W-1:0] shared_count;
   reg [STREAMS*OUT_W-1:0] kept;
   reg [STREAMS*OUT_W-1:0] kept_plus;
@@ -220,6 +223,7 @@ module tro_fs_credit #(
       return_reg <= {(STREAMS * RET_W) {1'b0}};
       outstanding_reg <= {(STREAMS * OUT_W) {1'b0}};
       unused_reg <= {(STREAMS * OUT_W) {1'b0}};
+      grant_last_reg <= {STREAMS{1'b0}};
       used_reg <= {STREAMS{1'b0}};
       epoch_reg <= {EPOCH_W{1'b0}};
       epoch_used_reg <= {(STREAMS * USED_W) {1'b0}};
@@ -245,7 +249,7 @@ module tro_fs_credit #(
         end else begin
           outstanding_reg[stream_index*OUT_W+:OUT_W] <= grant[stream_index] ?
               kept_plus[stream_index*OUT_W+:OUT_W] : kept[stream_index*OUT_W+:OUT_W];
-          unused_reg[stream_index*OUT_W+:OUT_W] <= grant[stream_index] ?
+          unused_reg[stream_index*OUT_W+:OUT_W] <= grant_last_reg[stream_index] ?
               unused_plus[stream_index*OUT_W+:OUT_W] : unused_kept[stream_index*OUT_W+:OUT_W];
           if (grant[stream_index]) begin
             granted_reg[stream_index*CREDIT_W+:CREDIT_W] <=
@@ -253,6 +257,7 @@ module tro_fs_credit #(
           end
         end
       end
+      grant_last_reg <= grant;
       used_sum_reg <= used_sum;
 
       // Idle limits from the flits stored in each epoch
