@@ -8,6 +8,7 @@ localparam int POWER_SHARE_LIMIT_PERMILLE = 100;
 localparam int POWER_LOW_CYCLES = 20000;
 localparam int POWER_WAKE_LIMIT = 12000;
 localparam int POWER_PARK_LIMIT = 16000;
+localparam int POWER_FOLLOW_LIMIT = 1024;
 localparam int POWER_POLL = 64;
 localparam int POWER_LOAD_WINDOW = 1024;
 localparam int POWER_PARTNER_LAG = 600;
@@ -375,6 +376,12 @@ task automatic power_leader_choice();
   while (cycle - started < longint'(POWER_PARK_LIMIT) &&
          !(power_state[1] == POWER_STATE_STANDBY && power_state[2] == POWER_STATE_STANDBY))
     power_run(256);
+  // The two ends park in either order, so give the partners a moment to follow
+  started = cycle;
+  while (cycle - started < longint'(POWER_FOLLOW_LIMIT) &&
+         !(power_partner_mode(0, 1) == POWER_PARTNER_STANDBY &&
+           power_partner_mode(1, 0) == POWER_PARTNER_STANDBY))
+    power_run(64);
   for (int p = 0; p < 4; p++) power_show_times(p);
   $display("tb_top_link: figures at the block %0d %0d %0d %0d, at the partners %0d %0d %0d %0d",
            power_health[0], power_health[1], power_health[2], power_health[3],
