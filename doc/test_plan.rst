@@ -629,11 +629,10 @@ could never be hit.
        cycle after reset, reset in a setup and in an access phase, reset
        under counter traffic, interrupt set meeting its clear, counter write
        meeting an increment, saturation, bundle timeout with nothing to
-       discard, ``irq`` rise and fall, status read matching an earlier cycle
-       of its access (14)
-     - ``wait_state``: the register block answers every access without a
-       wait state. The specification now asks for one wait state, and the
-       bin is hit once that is built.
+       discard, ``irq`` rise and fall, ``s_apb_pready`` low in the first
+       cycle of an access phase (14)
+     - none in the bench's own counts (the covergroup's figures are read
+       from the coverage data by ``make coverage``)
    * - ``mixed_cg`` (``top_link`` seeds 100 and up)
      - Event (6), noise level (4), kind of path down (4), uniform or bursty
        traffic (2), event crossed with traffic kind (12)

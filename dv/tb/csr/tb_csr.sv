@@ -442,7 +442,7 @@ module tb_csr;
     EventTimeoutWithoutDiscard,
     EventIrqRise,
     EventIrqFall,
-    EventReadSetupValue,
+    EventWaitLow,
     EventCount
   } event_e;
 
@@ -463,7 +463,7 @@ module tb_csr;
       bins timeout_without_discard = {EventTimeoutWithoutDiscard};
       bins irq_rise = {EventIrqRise};
       bins irq_fall = {EventIrqFall};
-      bins read_setup_value = {EventReadSetupValue};
+      bins wait_low = {EventWaitLow};
     }
   endgroup
 
@@ -531,7 +531,7 @@ module tb_csr;
       EventTimeoutWithoutDiscard: return cover_timeout_without_discard;
       EventIrqRise: return cover_irq_rise;
       EventIrqFall: return cover_irq_fall;
-      EventReadSetupValue: return cover_read_setup_value;
+      EventWaitLow: return cover_wait_low;
       default: return 0;
     endcase
   endfunction
