@@ -342,6 +342,8 @@ module tro_replay_buffer_chk #(
   logic [ENTRIES-1:0] naked;
   logic [ENTRIES-1:0] event_ack;
   logic [ENTRIES-1:0] event_mark;
+  logic [ENTRIES-1:0] report_owed_match;
+  logic [ENTRIES-1:0] report_live_match;
   logic [ENTRIES-1:0] report_owed_hit;
   logic [ENTRIES-1:0] report_live_hit;
   logic              report_known;
@@ -405,12 +407,18 @@ module tro_replay_buffer_chk #(
           event_mark[entry] = 1'b1;
         end
       end
-      report_owed_hit[entry] = m_free_valid && report_due[entry] &&
+      report_owed_match[entry] = m_free_valid && report_due[entry] &&
           (report_desc[entry] == m_free_desc);
-      report_live_hit[entry] = m_free_valid && !(|report_owed_hit) && model_live[entry] &&
-          may_free[entry] && (model_desc[entry] == m_free_desc);
+      report_live_match[entry] = m_free_valid && model_live[entry] && may_free[entry] &&
+          (model_desc[entry] == m_free_desc);
     end
 
+    // A report retires one flit, an owed report ahead of a live entry. Both
+    // vectors are complete here, as a test inside the loop above would read
+    // the bits of higher entries from the previous evaluation.
+    report_owed_hit = report_owed_match & (~report_owed_match + 1'b1);
+    report_live_hit = (report_owed_match != '0) ? '0 :
+        (report_live_match & (~report_live_match + 1'b1));
     report_known = !m_free_valid || (|report_owed_hit) || (|report_live_hit);
     reuse_acked = !(s_sent_valid && s_sent_new) || !model_live[free_entry] ||
         may_free[free_entry];
