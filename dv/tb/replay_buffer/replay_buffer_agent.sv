@@ -82,6 +82,8 @@ module replay_buffer_agent #(
   wire                         stat_timeout;
   wire                         stat_replay;
   wire [         ENTRY_W:0]    stat_flush_freed;
+  wire [         ENTRY_W:0]    stat_data_used;
+  wire [      `TRO_PSN_W-1:0] stat_psn_open;
 
   tro_replay_buffer #(
       .ENTRIES(ENTRIES),
@@ -134,7 +136,9 @@ module replay_buffer_agent #(
       .stat_nak_received (stat_nak_received),
       .stat_timeout      (stat_timeout),
       .stat_replay       (stat_replay),
-      .stat_flush_freed  (stat_flush_freed)
+      .stat_flush_freed  (stat_flush_freed),
+      .stat_data_used    (stat_data_used),
+      .stat_psn_open     (stat_psn_open)
   );
 
   // Reference model of the replay buffer rules
@@ -215,6 +219,14 @@ module replay_buffer_agent #(
       quiet_cycles <= (entry_ack_valid || entry_mark_valid || free_valid) ? 0 : quiet_cycles + 1;
       cycle_count <= cycle_count + 1;
     end
+  end
+
+  // Status counts agree with the empty flags, which they trail by a cycle
+  always @(negedge clk) begin
+    if (rst_n && $past(rst_n) && $past(entries_free) && entries_free && stat_data_used != 0)
+      check(1'b0, $sformatf("%0d data entries shown in use with every entry free", stat_data_used));
+    if (rst_n && $past(rst_n) && $past(window_empty) && window_empty && stat_psn_open != 0)
+      check(1'b0, $sformatf("%0d PSN entries shown open with the window empty", stat_psn_open));
   end
 
   // A new flit never gets an entry in use or being read
