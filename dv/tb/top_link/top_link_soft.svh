@@ -571,9 +571,13 @@ task automatic soft_ignored_fields(input int kind);
   set_traffic(1'b1, 0, 0);
   run_cycles(1000);
 
+  // A partner with credit to spare fills every block time with data, so a
+  // control flit goes out on path 0 only while that path takes no new flits
+  if (kind == LOSS_CONTROL) pt_new_flits[0][0] = 1'b0;
   g_bundle[0].u_partner.request_loss(kind, 0, ANY, ANY, ANY, DAMAGE_SOFT_POISON);
   run_cycles(2);
   wait_losses_applied(2000, "poisoned flit");
+  pt_new_flits[0][0] = 1'b1;
   repeat (POISON_RX_LOSSES) g_bundle[0].u_partner.request_rx_loss(RX_LOSS_DATA, 1, ANY, ANY, ANY);
 
   // When the soft result comes, the forged map must cover lost flits that
