@@ -156,7 +156,7 @@ module tro_multipath_sched_chk #(
       for (int b = 0; b < BUNDLES; b++) begin
         held[b] <= held_next[b];
         if (taken_now[b]) held_desc[b][0] <= held_desc[b][1];
-        if (grant_now[b]) held_desc[b][held[b]-2'(taken_now[b])] <= s_grant_desc;
+        if (grant_now[b]) held_desc[b][1'(held[b]-2'(taken_now[b]))] <= s_grant_desc;
       end
     end
   end

@@ -13,8 +13,14 @@ inline -module "tb_top_link" -function "*"
 lint_off -rule IMPURE -file "*dv/tb/top_link/*"
 lint_off -rule SYMRSVDWORD -file "*dv/tb/top_link/*"
 
-// Every instance gets code of its own, so the eight path slices and the
-// soft decoders' line units are verilated and compiled once each, as blocks
-// of their own
-hier_block -module "tro_path"
+// The soft decoders' eight line units are verilated and compiled once, as a
+// block of their own. The path slices stay in line, because the RAM checkers
+// bound inside them reach the bench's reset by hierarchy.
 hier_block -module "tro_sd_siso"
+
+// The closure tests mix cycle counts (longint) with int settings
+lint_off -rule WIDTHEXPAND -file "*dv/tb/top_link/top_link_closure.svh"
+
+// The window's rotation stages form one array of wires in which each stage
+// reads the one before, which Verilator takes for a loop although none exists
+lint_off -rule UNOPTFLAT -file "*rtl/path/tro_lrx_window.v"
