@@ -851,8 +851,8 @@ module tb_flit_store;
     init_bundle(IdleBundle);
     repeat (600) @(negedge clk);
     for (int stream = 2 * IdleBundle; stream < 2 * IdleBundle + 2; stream++) begin
-      int reserve = int'(cfg_reserve[stream*9+:9]);
-      int expected = reserve > IdleBase ? reserve : IdleBase;
+      automatic int reserve = int'(cfg_reserve[stream*9+:9]);
+      automatic int expected = reserve > IdleBase ? reserve : IdleBase;
       check(((credit(stream) - returned[stream]) & 1023) == expected, $sformatf(
             "idle bundle: stream %0d holds %0d credits, expected %0d with %0d of %0d lent",
             stream, (credit(stream) - returned[stream]) & 1023, expected, lent(), Pool));

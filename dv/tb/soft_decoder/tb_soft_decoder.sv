@@ -46,6 +46,7 @@ module tb_soft_decoder;
   logic out_ok[DECODERS];
   logic [3:0] out_half_iterations[DECODERS];
   logic busy[DECODERS];
+  logic status_busy[DECODERS];
 
   // Vector set
   string vector_dir;
@@ -94,7 +95,8 @@ module tb_soft_decoder;
         .m_out_tag            (out_tag[d]),
         .m_out_ok             (out_ok[d]),
         .m_out_half_iterations(out_half_iterations[d]),
-        .busy                 (busy[d])
+        .busy                 (busy[d]),
+        .status_busy          (status_busy[d])
     );
 
     soft_decoder_monitor #(
@@ -164,6 +166,17 @@ module tb_soft_decoder;
     wait (watchdog_cycles > 0 && cycle >= watchdog_cycles);
     fail_check($sformatf("cycle watchdog expired at %0d cycles", watchdog_cycles));
     finish_test();
+  end
+
+  // The status shows a block from its first load beat to its last unload beat
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int d = 0; d < DECODERS; d++) begin
+        if (((load_valid[d] && load_ready[d]) || busy[d] || (out_valid[d] && out_ready[d])) &&
+            !status_busy[d])
+          fail_check($sformatf("decoder %0d holds a block but its status is not busy", d));
+      end
+    end
   end
 
   // Bench-side cover counts
