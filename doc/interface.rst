@@ -1023,12 +1023,14 @@ bundle and VC has a reservation of at least one slot, the remaining slots are
 shared, and no bundle and VC holds more than ``REORDER_WINDOW`` slots.
 Shared slots follow demand. A bundle and VC gets one only while its credits
 granted and not yet used by a stored flit are fewer than 16 plus the number
-of its flits stored in the previous epoch of 128 cycles. A partner with
-nothing to send on a VC thus holds at most 16 unused credits for it, or its
-reservation if that is larger, while a VC in use is lent about as many as
-it stores in 128 cycles, which covers the credit loop. The store keeps ``PATHS`` + 1 slots (nine) that are never granted, one per
-writer, so a streamed write always finds a slot before its flit is
-classified. A slot is freed, and its credit returned by a higher count, when
+of its flits stored in the previous epoch of 128 cycles. The count of unused
+credits takes a grant one cycle late, so one more shared credit can follow
+the one that reaches the limit. A partner with nothing to send on a VC thus
+holds at most 17 unused credits for it, or its reservation if that is
+larger, while a VC in use is lent about as many as it stores in 128 cycles,
+which covers the credit loop. The store keeps ``PATHS`` + 1 slots (nine)
+that are never granted, one per writer, so a streamed write always finds a
+slot before its flit is classified. A slot is freed, and its credit returned by a higher count, when
 the output's link transmit has read the flit, or when the flit is discarded
 at release. A duplicate or over-credit flit frees its slot without a credit.
 
