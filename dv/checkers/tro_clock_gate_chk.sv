@@ -7,12 +7,18 @@ module tro_clock_gate_chk (
 );
 
   logic enable_at_rise;
+  logic rise_seen = 1'b0;
 
-  always @(posedge clk) enable_at_rise <= enable || test_enable;
+  always @(posedge clk) begin
+    enable_at_rise <= enable || test_enable;
+    rise_seen <= 1'b1;
+  end
 
-  // Sampled at the falling edge, gclk shows the high phase
+  // Sampled at the falling edge, gclk shows the high phase. Before the first
+  // rising edge the gate's latch holds whatever it started with.
   a_high_phase :
-  assert property (@(negedge clk) !$isunknown(enable_at_rise) |-> gclk == enable_at_rise)
+  assert property (@(negedge clk) rise_seen && !$isunknown(enable_at_rise) |->
+      gclk == enable_at_rise)
   else
     $error("tro_clock_gate: gclk %0d in a high phase that was enabled %0d", gclk, enable_at_rise);
 
