@@ -185,15 +185,16 @@ mutants:
 # the list below and a cover task that shows the properties can be reached.
 # A proof that does not close unbounded runs bounded tasks, whose depth its
 # .sby states. make formal runs the CI set on FORMAL_JOBS cores. A task too
-# slow for CI runs in make formal-deep.
+# slow for CI runs in make formal-deep: the deeper bounded tasks, and the
+# replay buffer's cover task, which needs over 40 minutes.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TASKS := prove cover
 FORMAL_TASKS_tro_flit_store := bounded prove cover
-FORMAL_TASKS_tro_replay_buffer := bounded cover
-FORMAL_DEEP := tro_flit_store:deep tro_replay_buffer:deep
+FORMAL_TASKS_tro_replay_buffer := bounded
+FORMAL_DEEP := tro_flit_store:deep tro_replay_buffer:deep tro_replay_buffer:cover
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 900
-FORMAL_DEEP_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 2400
+FORMAL_DEEP_TIMEOUT ?= 5400
 formal_tasks = $(or $(FORMAL_TASKS_$(1)),$(FORMAL_TASKS))
 FORMAL_ALL := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(call formal_tasks,$(proof)),$(BUILD)/formal/$(proof)/$(task).result))
 FORMAL_RESULTS := $(filter %/bounded.result,$(FORMAL_ALL)) $(filter-out %/bounded.result,$(FORMAL_ALL))
