@@ -102,7 +102,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 | `make elab` | synthesis reads every unit and the whole top and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches; a bench with a `mutant_seeds` file runs only those seeds |
 | `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions` |
-| `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer, each with a cover task |
+| `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer, with the cover tasks of the first three |
 | `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 20 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
 | `make regress` | the top bench's mixed random test on the seeds of `dv/tb/top_link/regress_seeds` in both simulators (outside CI) |
 | `make throughput` | the top's throughput test over 100,000 cycles (outside CI) |
