@@ -106,8 +106,9 @@ module tro_lrx_window (
     end
   end
 
-  // Round step 2: map moved to the new start, marks placed from it
-  wire [PSN_SPACE-1:0] marks_turn[0:`TRO_PSN_W-1];
+  // Round step 2: map moved to the new start, marks placed from it. The
+  // stages are split for Verilator, which otherwise takes the chain for a loop.
+  wire [PSN_SPACE-1:0] marks_turn[0:`TRO_PSN_W-1]  /* verilator split_var */;
 
   assign marks_turn[0] = start_reg[0] ? {marks_reg[0], marks_reg[PSN_SPACE-1:1]} : marks_reg;
 

@@ -20,7 +20,3 @@ hier_block -module "tro_sd_siso"
 
 // The closure tests mix cycle counts (longint) with int settings
 lint_off -rule WIDTHEXPAND -file "*dv/tb/top_link/top_link_closure.svh"
-
-// The window's rotation stages form one array of wires in which each stage
-// reads the one before, which Verilator takes for a loop although none exists
-lint_off -rule UNOPTFLAT -file "*rtl/path/tro_lrx_window.v"
