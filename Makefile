@@ -226,7 +226,7 @@ COVERAGE_RESULT := $(BUILD)/coverage/result
 coverage: $(VERILATOR_RUN_RESULTS)
 	@scripts/coverage --out $(BUILD)/coverage --result $(COVERAGE_RESULT) --known $(KNOWN_FAILURES) \
 	  $(if $(BENCHES),,--missing "no testbench in dv/tb") $(VERILATOR_RUN_RESULTS)
-	@$(PYTHON) scripts/summarize --label coverage $(COVERAGE_RESULT)
+	@$(PYTHON) scripts/summarize --label coverage --known $(KNOWN_FAILURES) $(COVERAGE_RESULT)
 
 # The top bench's random test on the longer seed list, outside CI
 REGRESS_SEEDS := $(shell cat dv/tb/top_link/regress_seeds 2>/dev/null)
