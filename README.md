@@ -58,8 +58,8 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all three run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380 and 748,812 states in 73, 27 and 71 seconds | `make model` |
-| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed, 2 equivalent and waived (M03, M13) | `make mutants` |
-| Line and branch coverage | 90% each | not measured on the units built since the last coverage run | `make coverage` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, and the whole table has not run since | `make mutants` |
+| Line and branch coverage | 90% each | not yet measured over the whole suite since the merged changes (see Known issues) | `make coverage` |
 
 ### Timing at 533 MHz
 
@@ -115,7 +115,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps every task of the bench out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it any more. Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-CI_RESULT_PARAGRAPH
+No fresh-clone run of all six targets has finished on the tree as committed. The last one started from a clean clone with an empty HOME, on the tree just before the last fixes, built the top bench in Verilator in about 25 minutes while the other checks ran beside it, and at the time of writing had passed lint, elab and the simulator runs except the listed cases; it also showed the link receive bench's Verilator build stopping on a false loop warning and the soft decoder bench's on a race between two hierarchical blocks, both fixed after it started (the link receive bench then built and passed seeds 1 and 2 in Verilator). The wall-clock time of a whole run is therefore not known yet. The previous whole run took 97 minutes without coverage and formal.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -142,5 +142,5 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them. Only the register bench's cover points and the mixed random test's are covergroups; the other units' cover points are counted and checked inside their benches.
-COVERAGE_ISSUE
+- Line and branch coverage over the whole suite has not been measured since `make coverage` began to merge the Verilator runs of `make test`, because no fresh-clone run of the six targets has finished. The two totals are listed in `dv/known_failures` until one has, so a figure below 90% is reported with its value rather than stopping CI. CI's wall-clock time is likewise not yet measured; the aim is half an hour on eight cores, and the top bench's Verilator build alone took about 25 minutes when it shared the machine with the other checks.
 - Layout (`make pnr`) is not set up, so no routed netlist exists to prove or time. Equivalence and netlist simulation have not been rerun on the changed units. The clock gate's equivalence proof runs with the glitch rule off.
