@@ -115,7 +115,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps every task of the bench out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it any more. Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-No fresh-clone run of all six targets has finished on the tree as committed. The last one started from a clean clone with an empty HOME, on the tree just before the last fixes, built the top bench in Verilator in about 25 minutes while the other checks ran beside it, and at the time of writing had passed lint, elab and the simulator runs except the listed cases; it also showed the link receive bench's Verilator build stopping on a false loop warning and the soft decoder bench's on a race between two hierarchical blocks, both fixed after it started (the link receive bench then built and passed seeds 1 and 2 in Verilator, and the soft decoder bench seed 1). The wall-clock time of a whole run is therefore not known yet. The previous whole run took 97 minutes without coverage and formal.
+No fresh-clone run of all six targets has finished on the tree as committed. The last one started from a clean clone with an empty HOME, on the tree just before the last fixes, built the top bench in Verilator in about 25 minutes while the other checks ran beside it, and at the time of writing had passed lint, elab and the simulator runs except the listed cases; it also showed the link receive bench's Verilator build stopping on a false loop warning and the soft decoder bench's on a race between two hierarchical blocks, both fixed after it started (the link receive bench then built and passed seeds 1 and 2 in Verilator, and the soft decoder bench seed 1). Run beside it from the same build, the top bench passed in Verilator on every seed from 1 to 94 but the two listed (81 and 88, which fail as in the simulator) and on seeds 100 to 104 and 106; seeds 105 and 107 had not finished. The wall-clock time of a whole run is therefore not known yet. The previous whole run took 97 minutes without coverage and formal.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
