@@ -1,6 +1,6 @@
 `verilator_config
 
-// Every instance gets code of its own, so the decoder and its line units are
-// verilated and compiled once each, as blocks of their own
-hier_block -module "tro_soft_decoder"
+// The decoders' line units are verilated and compiled once, as a block of
+// their own. The decoder itself stays in line, because two blocks built side
+// by side raced over the precompiled header of the outer one.
 hier_block -module "tro_sd_siso"
