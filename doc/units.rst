@@ -273,6 +273,8 @@ Register block
      - Path placement, leader ends, route table, reservations and the health and power settings with their refusal rules, and every ``cfg_*`` output.
    * - ``tro_csr_counters``
      - Path, bundle and receive adapter counters, ``ESC_REFUSED``, and the interrupt registers with ``irq``.
+   * - ``tro_csr_counter_block``
+     - One block of counter words (the path, bundle or receive adapter counters), with its write decode, holes and read select.
    * - ``tro_csr_counter``
      - One saturating 32-bit counter.
    * - ``tro_csr_read``

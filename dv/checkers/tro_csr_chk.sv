@@ -599,11 +599,11 @@ bind tro_csr tro_csr_chk #(
     .irq_set              (counters.irq_set),
     .irq_clear            (counters.irq_clear),
     .path_steps           (counters.path_steps),
-    .path_counts          (counters.path_counts),
+    .path_counts          (counters.u_path_counters.counts),
     .bundle_steps         (counters.bundle_steps),
-    .bundle_counts        (counters.bundle_counts),
+    .bundle_counts        (counters.u_bundle_counters.counts),
     .rx_steps             (counters.rx_steps),
-    .rx_counts            (counters.rx_counts),
+    .rx_counts            (counters.u_rx_counters.counts),
     .esc_refused_step     (ev_esc_refused),
     .esc_refused_count    (counters.esc_refused_count)
 );

@@ -74,9 +74,6 @@ module tro_csr_counters #(
   localparam PATH_CNT_SPAN_W = `TRO_CSR_PATH_CNT_SPAN_W;
   localparam BUNDLE_CNT_SPAN_W = `TRO_CSR_BUNDLE_CNT_SPAN_W;
   localparam RX_CNT_SPAN_W = `TRO_CSR_RX_CNT_SPAN_W;
-  localparam PATH_CNT_SPAN = 1 << PATH_CNT_SPAN_W;
-  localparam BUNDLE_CNT_SPAN = 1 << BUNDLE_CNT_SPAN_W;
-  localparam RX_CNT_SPAN = 1 << RX_CNT_SPAN_W;
 
   // Counter blocks: path p owns 16 words, bundle b 8 and the receive
   // adapter of path p 2
@@ -206,129 +203,70 @@ module tro_csr_counters #(
     end
   endgenerate
 
-  // Counters, with the unmapped holes of each block reading zero
-  wire [PATH_COUNTERS*DATA_W-1:0] path_counts;
-  wire [PATH_COUNTERS-1:0] path_reached;
-  wire [BUNDLE_COUNTERS*DATA_W-1:0] bundle_counts;
-  wire [BUNDLE_COUNTERS-1:0] bundle_reached;
-  wire [RX_COUNTERS*DATA_W-1:0] rx_counts;
-  wire [RX_COUNTERS-1:0] rx_reached;
+  // Counter blocks
+  wire path_mapped;
+  wire [DATA_W-1:0] path_value;
+  wire path_reached;
+  wire bundle_mapped;
+  wire [DATA_W-1:0] bundle_value;
+  wire bundle_reached;
+  wire rx_mapped;
+  wire [DATA_W-1:0] rx_value;
+  wire rx_reached;
 
-  wire [PATH_CNT_SPAN*DATA_W-1:0] path_read_words;
-  wire [BUNDLE_CNT_SPAN*DATA_W-1:0] bundle_read_words;
-  wire [RX_CNT_SPAN*DATA_W-1:0] rx_read_words;
-  wire [PATH_CNT_SPAN-1:0] path_cnt_present;
-  wire [BUNDLE_CNT_SPAN-1:0] bundle_cnt_present;
-  wire [RX_CNT_SPAN-1:0] rx_cnt_present;
+  tro_csr_counter_block #(
+      .GROUPS(PATHS),
+      .STRIDE(PATH_CNT_STRIDE),
+      .COUNT (PATH_CNT_COUNT),
+      .SPAN_W(PATH_CNT_SPAN_W),
+      .STEP_W(STEP_W)
+  ) u_path_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (counter_write && select_path_cnt),
+      .slot       (path_cnt_slot),
+      .write_value(access_data),
+      .steps      (path_steps),
+      .read_mapped(path_mapped),
+      .read_value (path_value),
+      .reached    (path_reached)
+  );
 
-  generate
-    for (path = 0; path < PATH_CNT_SPAN / PATH_CNT_STRIDE; path = path + 1) begin : g_path_counters
-      for (counter = 0; counter < PATH_CNT_STRIDE; counter = counter + 1) begin : g_counter
-        localparam DENSE = path * PATH_CNT_COUNT + counter;
-        localparam SLOT = path * PATH_CNT_STRIDE + counter;
-        if (path < PATHS && counter < PATH_CNT_COUNT) begin : g_present
-          reg write_reg;
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              write_reg <= 1'b0;
-            end else begin
-              write_reg <= counter_write && select_path_cnt && path_cnt_slot == SLOT;
-            end
-          end
+  tro_csr_counter_block #(
+      .GROUPS(BUNDLES),
+      .STRIDE(BUNDLE_CNT_STRIDE),
+      .COUNT (BUNDLE_CNT_COUNT),
+      .SPAN_W(BUNDLE_CNT_SPAN_W),
+      .STEP_W(AMOUNT_W)
+  ) u_bundle_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (counter_write && select_bundle_cnt),
+      .slot       (bundle_cnt_slot),
+      .write_value(access_data),
+      .steps      (bundle_steps),
+      .read_mapped(bundle_mapped),
+      .read_value (bundle_value),
+      .reached    (bundle_reached)
+  );
 
-          tro_csr_counter #(
-              .STEP_W(STEP_W)
-          ) u_counter (
-              .clk        (clk),
-              .rst_n      (rst_n),
-              .step       (path_steps[DENSE*STEP_W+:STEP_W]),
-              .write      (write_reg),
-              .write_value(access_data),
-              .count      (path_counts[DENSE*DATA_W+:DATA_W]),
-              .reached    (path_reached[DENSE])
-          );
-
-          assign path_read_words[SLOT*DATA_W+:DATA_W] = path_counts[DENSE*DATA_W+:DATA_W];
-          assign path_cnt_present[SLOT] = 1'b1;
-        end else begin : g_hole
-          assign path_read_words[SLOT*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-          assign path_cnt_present[SLOT] = 1'b0;
-        end
-      end
-    end
-
-    for (
-        bundle = 0; bundle < BUNDLE_CNT_SPAN / BUNDLE_CNT_STRIDE; bundle = bundle + 1
-    ) begin : g_bundle_counters
-      for (counter = 0; counter < BUNDLE_CNT_STRIDE; counter = counter + 1) begin : g_counter
-        localparam DENSE = bundle * BUNDLE_CNT_COUNT + counter;
-        localparam SLOT = bundle * BUNDLE_CNT_STRIDE + counter;
-        if (bundle < BUNDLES && counter < BUNDLE_CNT_COUNT) begin : g_present
-          reg write_reg;
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              write_reg <= 1'b0;
-            end else begin
-              write_reg <= counter_write && select_bundle_cnt && bundle_cnt_slot == SLOT;
-            end
-          end
-
-          tro_csr_counter #(
-              .STEP_W(AMOUNT_W)
-          ) u_counter (
-              .clk        (clk),
-              .rst_n      (rst_n),
-              .step       (bundle_steps[DENSE*AMOUNT_W+:AMOUNT_W]),
-              .write      (write_reg),
-              .write_value(access_data),
-              .count      (bundle_counts[DENSE*DATA_W+:DATA_W]),
-              .reached    (bundle_reached[DENSE])
-          );
-
-          assign bundle_read_words[SLOT*DATA_W+:DATA_W] = bundle_counts[DENSE*DATA_W+:DATA_W];
-          assign bundle_cnt_present[SLOT] = 1'b1;
-        end else begin : g_hole
-          assign bundle_read_words[SLOT*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-          assign bundle_cnt_present[SLOT] = 1'b0;
-        end
-      end
-    end
-
-    for (path = 0; path < RX_CNT_SPAN / RX_CNT_STRIDE; path = path + 1) begin : g_rx_counters
-      for (counter = 0; counter < RX_CNT_STRIDE; counter = counter + 1) begin : g_counter
-        localparam DENSE = path * RX_CNT_COUNT + counter;
-        localparam SLOT = path * RX_CNT_STRIDE + counter;
-        if (path < PATHS) begin : g_present
-          reg write_reg;
-          always @(posedge clk) begin
-            if (!rst_n) begin
-              write_reg <= 1'b0;
-            end else begin
-              write_reg <= counter_write && select_rx_cnt && rx_cnt_slot == SLOT;
-            end
-          end
-
-          tro_csr_counter #(
-              .STEP_W(SMALL_STEP_W)
-          ) u_counter (
-              .clk        (clk),
-              .rst_n      (rst_n),
-              .step       (rx_steps[DENSE*SMALL_STEP_W+:SMALL_STEP_W]),
-              .write      (write_reg),
-              .write_value(access_data),
-              .count      (rx_counts[DENSE*DATA_W+:DATA_W]),
-              .reached    (rx_reached[DENSE])
-          );
-
-          assign rx_read_words[SLOT*DATA_W+:DATA_W] = rx_counts[DENSE*DATA_W+:DATA_W];
-          assign rx_cnt_present[SLOT] = 1'b1;
-        end else begin : g_hole
-          assign rx_read_words[SLOT*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-          assign rx_cnt_present[SLOT] = 1'b0;
-        end
-      end
-    end
-  endgenerate
+  tro_csr_counter_block #(
+      .GROUPS(PATHS),
+      .STRIDE(RX_CNT_STRIDE),
+      .COUNT (RX_CNT_COUNT),
+      .SPAN_W(RX_CNT_SPAN_W),
+      .STEP_W(SMALL_STEP_W)
+  ) u_rx_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (counter_write && select_rx_cnt),
+      .slot       (rx_cnt_slot),
+      .write_value(access_data),
+      .steps      (rx_steps),
+      .read_mapped(rx_mapped),
+      .read_value (rx_value),
+      .reached    (rx_reached)
+  );
 
   // Escalation refusals of all paths
   reg esc_write_reg;
@@ -377,7 +315,7 @@ module tro_csr_counters #(
   assign irq_set[IRQ_MISMATCH] = |ev_mismatch;
   assign irq_set[IRQ_POWER_TIMEOUT] = |ev_power_timeout;
   assign irq_set[IRQ_INIT_DISCARD] = |ev_init_discard;
-  assign irq_set[IRQ_SATURATED] = |path_reached || |bundle_reached || |rx_reached ||
+  assign irq_set[IRQ_SATURATED] = path_reached || bundle_reached || rx_reached ||
       esc_refused_reached;
 
   // Interrupt registers
@@ -411,16 +349,16 @@ module tro_csr_counters #(
     read_mapped = 1'b0;
     read_value  = {DATA_W{1'b0}};
     if (select_path_cnt) begin
-      read_mapped = path_cnt_present[path_cnt_slot];
-      read_value  = path_read_words[path_cnt_slot*DATA_W+:DATA_W];
+      read_mapped = path_mapped;
+      read_value  = path_value;
     end
     if (select_bundle_cnt) begin
-      read_mapped = bundle_cnt_present[bundle_cnt_slot];
-      read_value  = bundle_read_words[bundle_cnt_slot*DATA_W+:DATA_W];
+      read_mapped = bundle_mapped;
+      read_value  = bundle_value;
     end
     if (select_rx_cnt) begin
-      read_mapped = rx_cnt_present[rx_cnt_slot];
-      read_value  = rx_read_words[rx_cnt_slot*DATA_W+:DATA_W];
+      read_mapped = rx_mapped;
+      read_value  = rx_value;
     end
     if (select_global) begin
       case (global_offset)

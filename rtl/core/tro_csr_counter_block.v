@@ -1,0 +1,87 @@
+`include "tro_defs.vh"
+
+// One block of counter words of the register block: GROUPS groups of COUNT
+// counters, each group STRIDE words apart in a span of 2**SPAN_W words. The
+// words past COUNT in a group and the groups past GROUPS are holes that read
+// zero and are not mapped.
+module tro_csr_counter_block #(
+    parameter GROUPS = 8,
+    parameter STRIDE = 16,
+    parameter COUNT  = 15,
+    parameter SPAN_W = 7,
+    parameter STEP_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Counter write of the first access cycle, and its word in the span
+    input wire                       write,
+    input wire [         SPAN_W-1:0] slot,
+    input wire [`TRO_APB_DATA_W-1:0] write_value,
+
+    // Steps, group g counter i at g * COUNT + i
+    input wire [GROUPS*COUNT*STEP_W-1:0] steps,
+
+    // Read of the first access cycle
+    output wire                       read_mapped,
+    output wire [`TRO_APB_DATA_W-1:0] read_value,
+
+    // A counter of the block reaches its maximum
+    output wire reached
+);
+
+  localparam DATA_W = `TRO_APB_DATA_W;
+  localparam SPAN = 1 << SPAN_W;
+  localparam COUNTERS = GROUPS * COUNT;
+
+  wire [COUNTERS*DATA_W-1:0] counts;
+  wire [COUNTERS-1:0] counter_reached;
+  wire [SPAN*DATA_W-1:0] read_words;
+  wire [SPAN-1:0] present;
+
+  genvar group;
+  genvar counter;
+  generate
+    for (group = 0; group < SPAN / STRIDE; group = group + 1) begin : g_group
+      for (counter = 0; counter < STRIDE; counter = counter + 1) begin : g_counter
+        localparam DENSE = group * COUNT + counter;
+        localparam SLOT = group * STRIDE + counter;
+        if (group < GROUPS && counter < COUNT) begin : g_present
+          // The write is decoded a cycle ahead, which keeps the decode off
+          // the path through the counter adder
+          reg write_reg;
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              write_reg <= 1'b0;
+            end else begin
+              write_reg <= write && slot == SLOT;
+            end
+          end
+
+          tro_csr_counter #(
+              .STEP_W(STEP_W)
+          ) u_counter (
+              .clk        (clk),
+              .rst_n      (rst_n),
+              .step       (steps[DENSE*STEP_W+:STEP_W]),
+              .write      (write_reg),
+              .write_value(write_value),
+              .count      (counts[DENSE*DATA_W+:DATA_W]),
+              .reached    (counter_reached[DENSE])
+          );
+
+          assign read_words[SLOT*DATA_W+:DATA_W] = counts[DENSE*DATA_W+:DATA_W];
+          assign present[SLOT] = 1'b1;
+        end else begin : g_hole
+          assign read_words[SLOT*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+          assign present[SLOT] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  assign read_mapped = present[slot];
+  assign read_value = read_words[slot*DATA_W+:DATA_W];
+  assign reached = |counter_reached;
+
+endmodule
