@@ -116,11 +116,11 @@ planned, and its status changes as the tests land.
        optimizer and are listed in ``dv/known_failures``.
    * - Random start state
      - runs
-     - Every bench with design modules lists them, RAM wrappers and macro
-       models included, in its ``random_start`` file. The simulator starts
-       them from a random two-state value drawn from the seed, and Verilator
-       builds the bench with unique random initial values. The partner loop
-       bench has no design module.
+     - Every module that a bench compiles from ``rtl/`` and the macro
+       models, found through the bench's file lists, starts each run from a
+       random state. The simulator starts them from a random two-state value
+       drawn from the seed, and Verilator builds the bench with unique random
+       initial values. The partner loop bench has no design module.
    * - Register header (``dv/model/tests/test_register_header.py``)
      - runs
      - Addresses, reset values, field positions, interrupt bits, counter

@@ -98,7 +98,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build and top, and Verible's format check of every RTL file; waivers with their reasons are in `scripts/lint_waivers.vlt` |
-| `make test` | every bench on each seed of its `seeds` file, in the simulator with assertions and in Verilator, each from a random start state of the modules its `random_start` file lists; the reference model's pytest tests; and the soft pattern files of `dv/tests/cases`, made again by their generator and compared with the committed copies |
+| `make test` | every bench on each seed of its `seeds` file, in the simulator with assertions and in Verilator, each from a random start state of every design module and macro model it compiles; the reference model's pytest tests; and the soft pattern files of `dv/tests/cases`, made again by their generator and compared with the committed copies |
 | `make elab` | synthesis reads every unit and the whole top and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches; a bench with a `mutant_seeds` file runs only those seeds |
 | `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions` |
