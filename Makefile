@@ -15,7 +15,7 @@ JOBS ?= $(shell nproc)
 BENCH_TIMEOUT ?= 900
 VERILATOR_BUILD_TIMEOUT ?= 7200
 CHECK_TIMEOUT ?= 600
-MUTANT_TIMEOUT ?= 600
+MUTANT_TIMEOUT ?= 1800
 
 # Shipped builds: the file lists each reads and the tops it is linted and
 # elaborated with. Every common cell is a top of its own.
