@@ -29,7 +29,7 @@ deep: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang tro_rr_arbiter.v tro_ram_sp.v tro_fs_banks.v tro_fs_count.v tro_fs_credit.v tro_fs_reorder.v tro_fs_sweep.v tro_flit_store.v tro_flit_store_props.sv --top tro_flit_store_props --blackboxed-module tro_ram_sp
+read_slang tro_rr_arbiter.v tro_ram_sp.v tro_fs_banks.v tro_fs_count.v tro_first_set.v tro_fs_credit.v tro_fs_reorder.v tro_fs_sweep.v tro_flit_store.v tro_flit_store_props.sv --top tro_flit_store_props --blackboxed-module tro_ram_sp
 prep -top tro_flit_store_props
 # An index past the end of a vector reads X, which the proof lets take any value
 techmap -map +/techmap.v t:$shiftx
@@ -44,6 +44,7 @@ rtl/common/tro_rr_arbiter.v
 rtl/common/tro_ram_sp.v
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
+rtl/core/tro_first_set.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
 rtl/core/tro_fs_sweep.v

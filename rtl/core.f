@@ -8,6 +8,7 @@ rtl/core/tro_multipath_sched.v
 rtl/core/tro_path_manager.v
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
+rtl/core/tro_first_set.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
 rtl/core/tro_sd_array.v

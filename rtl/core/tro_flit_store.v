@@ -73,8 +73,6 @@ module tro_flit_store #(
   localparam GROUPS = 2;
   localparam GROUP_SLOTS = SLOTS / GROUPS;
   localparam ADDR_W = clog2(GROUP_SLOTS);
-  localparam BLOCK_SLOTS = (GROUP_SLOTS < 16) ? GROUP_SLOTS : 16;
-  localparam BLOCKS = GROUP_SLOTS / BLOCK_SLOTS;
   localparam AGENT_W = 4;
   localparam SLOT_W = `TRO_SLOT_ID_W;
   localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
@@ -126,54 +124,21 @@ module tro_flit_store #(
     end
   end
 
-  // First free slot of each group in two levels, lowest slot first: the
-  // first slot of every block of 16 and the first block that has one. A
-  // plain search over a group's 256 slots is one long carry chain.
+  // First free slot of each group, lowest slot first
+  wire [GROUPS-1:0] free_any;
+
   genvar group;
-  genvar block;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_first_free
-      wire [  GROUP_SLOTS-1:0] bits = free_bits[group*GROUP_SLOTS+:GROUP_SLOTS];
-      wire [       BLOCKS-1:0] block_any;
-      wire [       BLOCKS-1:0] block_first;
-      wire [BLOCKS*ADDR_W-1:0] block_addr;
-      reg  [       ADDR_W-1:0] first_addr;
-
-      for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
-        localparam integer BLOCK_BASE = block * BLOCK_SLOTS;
-        wire    [BLOCK_SLOTS-1:0] block_bits = bits[block*BLOCK_SLOTS+:BLOCK_SLOTS];
-        wire    [BLOCK_SLOTS-1:0] block_hot = block_bits & (~block_bits + 1'b1);
-        reg     [     ADDR_W-1:0] hot_addr;
-        integer                   bit_index;
-
-        always @(*) begin
-          hot_addr = BLOCK_BASE[ADDR_W-1:0];
-          for (bit_index = 0; bit_index < BLOCK_SLOTS; bit_index = bit_index + 1) begin
-            if (block_hot[bit_index]) begin
-              hot_addr = hot_addr | bit_index[ADDR_W-1:0];
-            end
-          end
-        end
-
-        assign block_any[block] = |block_bits;
-        assign block_addr[block*ADDR_W+:ADDR_W] = hot_addr;
-        assign free_first[group*GROUP_SLOTS+block*BLOCK_SLOTS+:BLOCK_SLOTS] =
-            block_hot & {BLOCK_SLOTS{block_first[block]}};
-      end
-
-      assign block_first = block_any & (~block_any + 1'b1);
-
-      integer block_index;
-
-      always @(*) begin
-        first_addr = {ADDR_W{1'b0}};
-        for (block_index = 0; block_index < BLOCKS; block_index = block_index + 1) begin
-          first_addr = first_addr |
-              (block_addr[block_index*ADDR_W+:ADDR_W] & {ADDR_W{block_first[block_index]}});
-        end
-      end
-
-      assign free_first_addr[group*ADDR_W+:ADDR_W] = first_addr;
+      tro_first_set #(
+          .WIDTH  (GROUP_SLOTS),
+          .INDEX_W(ADDR_W)
+      ) u_first_free (
+          .bits (free_bits[group*GROUP_SLOTS+:GROUP_SLOTS]),
+          .any  (free_any[group]),
+          .first(free_first[group*GROUP_SLOTS+:GROUP_SLOTS]),
+          .index(free_first_addr[group*ADDR_W+:ADDR_W])
+      );
     end
   endgenerate
 
@@ -185,7 +150,7 @@ module tro_flit_store #(
     end else begin
       for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
         if (!candidate_valid_reg[group_index] || candidate_taken[group_index]) begin
-          candidate_valid_reg[group_index] <= |free_bits[group_index*GROUP_SLOTS+:GROUP_SLOTS];
+          candidate_valid_reg[group_index] <= free_any[group_index];
           candidate_addr_reg[group_index*ADDR_W+:ADDR_W] <=
               free_first_addr[group_index*ADDR_W+:ADDR_W];
           candidate_hot_reg[group_index*GROUP_SLOTS+:GROUP_SLOTS] <=

@@ -34,57 +34,24 @@ module tro_fs_sweep #(
   reg sweep_valid_reg;
   reg [SLOT_W-1:0] sweep_slot_reg;
   reg [SLOTS-1:0] sweep_hot_reg;
-  reg [SLOT_W-1:0] found_slot;
+  wire [SLOT_W-1:0] found_slot;
 
   integer bundle_index;
 
-  // Lowest discarded slot not being freed now, in two levels: the first
-  // slot of every block of 16 and the first block that has one. A plain
-  // search over all slots is one long carry chain.
-  localparam BLOCK_SLOTS = (SLOTS < 16) ? SLOTS : 16;
-  localparam BLOCKS = SLOTS / BLOCK_SLOTS;
+  // Lowest discarded slot not being freed now
+  wire [SLOTS-1:0] waiting = discarded & ~sweep_hot_reg;
+  wire waiting_any;
+  wire [SLOTS-1:0] first;
 
-  wire [        SLOTS-1:0] waiting = discarded & ~sweep_hot_reg;
-  wire [        SLOTS-1:0] first;
-  wire [       BLOCKS-1:0] block_any;
-  wire [       BLOCKS-1:0] block_first;
-  wire [BLOCKS*SLOT_W-1:0] block_slot;
-
-  genvar block;
-  generate
-    for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
-      localparam integer BLOCK_BASE = block * BLOCK_SLOTS;
-      wire    [BLOCK_SLOTS-1:0] block_bits = waiting[block*BLOCK_SLOTS+:BLOCK_SLOTS];
-      wire    [BLOCK_SLOTS-1:0] block_hot = block_bits & (~block_bits + 1'b1);
-      reg     [     SLOT_W-1:0] hot_slot;
-      integer                   bit_index;
-
-      always @(*) begin
-        hot_slot = BLOCK_BASE[SLOT_W-1:0];
-        for (bit_index = 0; bit_index < BLOCK_SLOTS; bit_index = bit_index + 1) begin
-          if (block_hot[bit_index]) begin
-            hot_slot = hot_slot | bit_index[SLOT_W-1:0];
-          end
-        end
-      end
-
-      assign block_any[block] = |block_bits;
-      assign block_slot[block*SLOT_W+:SLOT_W] = hot_slot;
-      assign first[block*BLOCK_SLOTS+:BLOCK_SLOTS] = block_hot & {BLOCK_SLOTS{block_first[block]}};
-    end
-  endgenerate
-
-  assign block_first = block_any & (~block_any + 1'b1);
-
-  integer block_index;
-
-  always @(*) begin
-    found_slot = {SLOT_W{1'b0}};
-    for (block_index = 0; block_index < BLOCKS; block_index = block_index + 1) begin
-      found_slot = found_slot |
-          (block_slot[block_index*SLOT_W+:SLOT_W] & {SLOT_W{block_first[block_index]}});
-    end
-  end
+  tro_first_set #(
+      .WIDTH  (SLOTS),
+      .INDEX_W(SLOT_W)
+  ) u_first_waiting (
+      .bits (waiting),
+      .any  (waiting_any),
+      .first(first),
+      .index(found_slot)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +59,7 @@ module tro_fs_sweep #(
       sweep_slot_reg  <= {SLOT_W{1'b0}};
       sweep_hot_reg   <= {SLOTS{1'b0}};
     end else begin
-      sweep_valid_reg <= |waiting;
+      sweep_valid_reg <= waiting_any;
       sweep_slot_reg  <= found_slot;
       sweep_hot_reg   <= first;
     end
