@@ -58,7 +58,8 @@ module tro_flit_store_chk #(
     input logic [BUNDLES*2-1:0] release_choice,
     input logic release_init,
     input logic [1:0] release_init_bundle,
-    input logic [BUNDLES*2*10-1:0] outstanding_reg,
+    input logic [BUNDLES*2*10-1:0] settled_reg,
+    input logic [BUNDLES*2-1:0] grant_last_reg,
     input logic [BUNDLES*2-1:0] credit_want,
     input logic [BUNDLES*2-1:0] credit_shared,
     input logic release_discard,
@@ -201,6 +202,15 @@ module tro_flit_store_chk #(
           expect_head[stream] <= expect_head[stream] + 1'b1;
         end
       end
+    end
+  end
+
+  // Outstanding credits per stream, the settled count and last cycle's grant
+  logic [BUNDLES*2*10-1:0] outstanding_reg;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      outstanding_reg[stream*10+:10] = settled_reg[stream*10+:10] + 10'(grant_last_reg[stream]);
     end
   end
 
@@ -709,7 +719,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .release_choice     (u_reorder.choice),
     .release_init       (pulse_go && pulse_init),
     .release_init_bundle(pulse_bundle),
-    .outstanding_reg    (u_credit.outstanding_reg),
+    .settled_reg        (u_credit.settled_reg),
+    .grant_last_reg     (u_credit.grant_last_reg),
     .credit_want        (u_credit.want_shared),
     .credit_shared      (u_credit.grant_shared),
     .release_discard    (u_reorder.release_discard),

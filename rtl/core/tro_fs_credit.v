@@ -13,7 +13,9 @@
 // hold the pool after an initialization or a reservation change until the
 // figure has caught up. An orphan is a released slot whose input bundle was
 // initialized since. Returns, stored flits and reservations are registered on
-// the way in, so a freed slot's credit comes back one cycle late.
+// the way in, so a freed slot's credit comes back one cycle late. A grant
+// reaches the outstanding count one cycle late too, and every compare on that
+// count is made a cycle ahead, so no carry chain follows the grant.
 module tro_fs_credit #(
     parameter BUNDLES = `TRO_BUNDLES,
     parameter SLOTS   = `TRO_STORE_SLOTS,
@@ -61,7 +63,13 @@ module tro_fs_credit #(
 
   reg [STREAMS*SLOT_W-1:0] reserve_reg;
   reg [STREAMS*RET_W-1:0] return_reg;
-  reg [STREAMS*OUT_W-1:0] outstanding_reg;
+  reg [STREAMS*OUT_W-1:0] settled_reg;
+  reg [STREAMS*OUT_W-1:0] held_reg;
+  reg [STREAMS-1:0] below_reserve_reg;
+  reg [STREAMS-1:0] below_reserve_plus_reg;
+  reg [STREAMS-1:0] below_cap_reg;
+  reg [STREAMS-1:0] below_cap_plus_reg;
+  reg [STREAMS-1:0] idle_room_reg;
   reg [STREAMS*OUT_W-1:0] unused_reg;
   reg [STREAMS-1:0] grant_last_reg;
   reg [STREAMS-1:0] used_reg;
@@ -86,10 +94,17 @@ module tro_fs_credit #(
   wire [SUM_W-1:0] pool_taken = used_sum_reg +
       {{(SUM_W - RANK_W) {1'b0}}, shared_last_reg} +
       {{(SUM_W - OUT_W) {1'b0}}, orphan_count};
-  wire [ROOM_W-1:0] room = room_reg - {{(ROOM_W - RANK_W) {1'b0}}, shared_last_reg};
-  wire pool_over = room[ROOM_W-1];
-  wire room_wide = room >= {{(ROOM_W - RANK_W) {1'b0}}, TURNS};
-  wire [RANK_W-1:0] pool_free = pool_over ? {RANK_W{1'b0}} : room_wide ? TURNS : room[RANK_W-1:0];
+
+  // Last cycle's shared grants are at most one per stream, so only the low
+  // bits of the room take part in the subtraction. A room of 32 or more
+  // leaves a full turn, and a negative one none.
+  wire room_negative = room_reg[ROOM_W-1];
+  wire room_high = |room_reg[ROOM_W-2:RANK_W];
+  wire [RANK_W:0] room_low = {1'b0, room_reg[RANK_W-1:0]} - {1'b0, shared_last_reg};
+  wire pool_over = room_negative || (!room_high && room_low[RANK_W]);
+  wire room_wide = room_high || (!room_low[RANK_W] && (room_low[RANK_W-1:0] >= TURNS));
+  wire [RANK_W-1:0] pool_free = pool_over ? {RANK_W{1'b0}} :
+      room_wide ? TURNS : room_low[RANK_W-1:0];
 
   // A reservation raised while the pool is lent out waits for returns.
   // Orphaned slots still hold the reservation of their old bundle, so every
@@ -102,8 +117,8 @@ module tro_fs_credit #(
   reg [STREAMS-1:0] want_shared;
   reg [STREAMS-1:0] grant_shared;
   reg [SUM_W-1:0] used_sum;
-  reg [OUT_W-1:0] outstanding;
-  reg [OUT_W-1:0] reserve;
+  reg under_cap;
+  reg under_reserve;
   wire [STREAMS-1:0] init_stream;
 
   integer stream_index;
@@ -117,21 +132,29 @@ module tro_fs_credit #(
     end
   endgenerate
 
+  // Slots held per stream, the larger of its outstanding count and its
+  // reservation. Last cycle's grant adds to that only above the reservation.
+  always @(*) begin
+    used_sum = {SUM_W{1'b0}};
+    for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+      used_sum = used_sum + {{(SUM_W - OUT_W) {1'b0}}, held_reg[stream_index*OUT_W+:OUT_W]} +
+          {{(SUM_W - 1) {1'b0}}, grant_last_reg[stream_index] && !below_reserve_reg[stream_index]};
+    end
+  end
+
   // Reservation grants and shared requests
   always @(*) begin
     grant_reserved = {STREAMS{1'b0}};
     want_shared = {STREAMS{1'b0}};
-    used_sum = {SUM_W{1'b0}};
     for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
-      outstanding = outstanding_reg[stream_index*OUT_W+:OUT_W];
-      reserve = {1'b0, reserve_reg[stream_index*SLOT_W+:SLOT_W]};
-      used_sum = used_sum + {{(SUM_W - OUT_W) {1'b0}}, (outstanding > reserve) ? outstanding : reserve};
-      if (!init_stream[stream_index] && (outstanding < CAP)) begin
-        if ((outstanding < reserve) && !pool_shared && !pool_over) begin
+      under_cap = grant_last_reg[stream_index] ? below_cap_plus_reg[stream_index] :
+          below_cap_reg[stream_index];
+      under_reserve = grant_last_reg[stream_index] ? below_reserve_plus_reg[stream_index] :
+          below_reserve_reg[stream_index];
+      if (!init_stream[stream_index] && under_cap) begin
+        if (under_reserve && !pool_shared && !pool_over) begin
           grant_reserved[stream_index] = 1'b1;
-        end else if ((holdoff_reg == 3'd0) &&
-                     (unused_reg[stream_index*OUT_W+:OUT_W] <
-                      idle_limit_reg[stream_index*OUT_W+:OUT_W])) begin
+        end else if ((holdoff_reg == 3'd0) && idle_room_reg[stream_index]) begin
           want_shared[stream_index] = 1'b1;
         end
       end
@@ -182,31 +205,70 @@ module tro_fs_credit #(
 
   wire [STREAMS-1:0] grant = grant_reserved | grant_shared;
 
-  // Outstanding, unused and cumulative counts. Both sums with and without
-  // this cycle's grant are formed from flops, and the late grant only selects
-  // one. The unused count takes the grant a cycle late, off the grant path,
-  // so a stream can get one shared credit past its idle limit. A flit stored
-  // with no unused credit left (a partner sending beyond its credit within
-  // the window) leaves the unused count at zero.
+  // Outstanding, unused and cumulative counts. The settled count is the
+  // outstanding count without last cycle's grant, so the grant only sets a
+  // flop and the next cycle adds it in from there. The compares of the
+  // outstanding count against the window and the reservation are made on the
+  // next settled count, with and without a grant on top, and the grant flop
+  // picks one. The unused count likewise takes the grant a cycle late, so a
+  // stream can get one shared credit past its idle limit. A flit stored with
+  // no unused credit left (a partner sending beyond its credit within the
+  // window) leaves the unused count at zero.
   reg [RANK_W-1:0] shared_count;
-  reg [STREAMS*OUT_W-1:0] kept;
-  reg [STREAMS*OUT_W-1:0] kept_plus;
+  reg [STREAMS*OUT_W-1:0] settled_next;
+  reg [STREAMS*OUT_W-1:0] settled_plus;
   reg [STREAMS*OUT_W-1:0] unused_kept;
-  reg [STREAMS*OUT_W-1:0] unused_plus;
+  reg [STREAMS*OUT_W-1:0] unused_next;
+  reg [STREAMS*OUT_W-1:0] idle_limit_next;
   reg [STREAMS*CREDIT_W-1:0] granted_plus;
+  reg [OUT_W-1:0] reserve_next;
+  reg [STREAMS*OUT_W-1:0] held_next;
+  reg [STREAMS-1:0] below_reserve_next;
+  reg [STREAMS-1:0] below_reserve_plus_next;
+  reg [STREAMS-1:0] below_cap_next;
+  reg [STREAMS-1:0] below_cap_plus_next;
+  reg [STREAMS-1:0] idle_room_next;
 
   always @(*) begin
     for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
-      kept[stream_index*OUT_W+:OUT_W] = outstanding_reg[stream_index*OUT_W+:OUT_W] -
-          {{(OUT_W - RET_W) {1'b0}}, return_reg[stream_index*RET_W+:RET_W]};
-      kept_plus[stream_index*OUT_W+:OUT_W] = kept[stream_index*OUT_W+:OUT_W] + 1'b1;
-      unused_kept[stream_index*OUT_W+:OUT_W] = unused_reg[stream_index*OUT_W+:OUT_W];
+      settled_next[stream_index*OUT_W+:OUT_W] = {OUT_W{1'b0}};
+      if (!init_stream[stream_index]) begin
+        settled_next[stream_index*OUT_W+:OUT_W] = settled_reg[stream_index*OUT_W+:OUT_W] -
+            {{(OUT_W - RET_W) {1'b0}}, return_reg[stream_index*RET_W+:RET_W]} +
+            {{(OUT_W - 1) {1'b0}}, grant_last_reg[stream_index]};
+      end
+      settled_plus[stream_index*OUT_W+:OUT_W] = settled_next[stream_index*OUT_W+:OUT_W] + 1'b1;
+
+      unused_kept[stream_index*OUT_W+:OUT_W]  = unused_reg[stream_index*OUT_W+:OUT_W];
       if (used_reg[stream_index] && (unused_reg[stream_index*OUT_W+:OUT_W] != {OUT_W{1'b0}})) begin
         unused_kept[stream_index*OUT_W+:OUT_W] = unused_reg[stream_index*OUT_W+:OUT_W] - 1'b1;
       end
-      unused_plus[stream_index*OUT_W+:OUT_W] = unused_kept[stream_index*OUT_W+:OUT_W] + 1'b1;
+      unused_next[stream_index*OUT_W+:OUT_W] = {OUT_W{1'b0}};
+      if (!init_stream[stream_index]) begin
+        unused_next[stream_index*OUT_W+:OUT_W] = unused_kept[stream_index*OUT_W+:OUT_W] +
+            {{(OUT_W - 1) {1'b0}}, grant_last_reg[stream_index]};
+      end
+
+      idle_limit_next[stream_index*OUT_W+:OUT_W] = idle_limit_reg[stream_index*OUT_W+:OUT_W];
+      if (epoch_reg == {EPOCH_W{1'b1}}) begin
+        idle_limit_next[stream_index*OUT_W+:OUT_W] = IDLE_BASE +
+            {{(OUT_W - USED_W) {1'b0}}, epoch_used_reg[stream_index*USED_W+:USED_W]};
+      end
+
       granted_plus[stream_index*CREDIT_W+:CREDIT_W] =
           granted_reg[stream_index*CREDIT_W+:CREDIT_W] + 1'b1;
+
+      // Compares for the next cycle
+      reserve_next = {1'b0, cfg_reserve[stream_index*SLOT_W+:SLOT_W]};
+      held_next[stream_index*OUT_W+:OUT_W] =
+          (settled_next[stream_index*OUT_W+:OUT_W] > reserve_next) ?
+          settled_next[stream_index*OUT_W+:OUT_W] : reserve_next;
+      below_reserve_next[stream_index] = settled_next[stream_index*OUT_W+:OUT_W] < reserve_next;
+      below_reserve_plus_next[stream_index] = settled_plus[stream_index*OUT_W+:OUT_W] < reserve_next;
+      below_cap_next[stream_index] = settled_next[stream_index*OUT_W+:OUT_W] < CAP;
+      below_cap_plus_next[stream_index] = settled_plus[stream_index*OUT_W+:OUT_W] < CAP;
+      idle_room_next[stream_index] = unused_next[stream_index*OUT_W+:OUT_W] <
+          idle_limit_next[stream_index*OUT_W+:OUT_W];
     end
   end
 
@@ -221,7 +283,13 @@ module tro_fs_credit #(
     if (!rst_n) begin
       reserve_reg <= {(STREAMS * SLOT_W) {1'b0}};
       return_reg <= {(STREAMS * RET_W) {1'b0}};
-      outstanding_reg <= {(STREAMS * OUT_W) {1'b0}};
+      settled_reg <= {(STREAMS * OUT_W) {1'b0}};
+      held_reg <= {(STREAMS * OUT_W) {1'b0}};
+      below_reserve_reg <= {STREAMS{1'b0}};
+      below_reserve_plus_reg <= {STREAMS{1'b0}};
+      below_cap_reg <= {STREAMS{1'b1}};
+      below_cap_plus_reg <= {STREAMS{1'b1}};
+      idle_room_reg <= {STREAMS{1'b1}};
       unused_reg <= {(STREAMS * OUT_W) {1'b0}};
       grant_last_reg <= {STREAMS{1'b0}};
       used_reg <= {STREAMS{1'b0}};
@@ -243,32 +311,31 @@ module tro_fs_credit #(
         used_reg[stream_index] <= used_valid && !init_stream[stream_index] &&
             ({used_bundle, used_vc} == stream_index[`TRO_BUNDLE_ID_W:0]);
         if (init_stream[stream_index]) begin
-          outstanding_reg[stream_index*OUT_W+:OUT_W]   <= {OUT_W{1'b0}};
-          unused_reg[stream_index*OUT_W+:OUT_W]        <= {OUT_W{1'b0}};
           granted_reg[stream_index*CREDIT_W+:CREDIT_W] <= {CREDIT_W{1'b0}};
-        end else begin
-          outstanding_reg[stream_index*OUT_W+:OUT_W] <= grant[stream_index] ?
-              kept_plus[stream_index*OUT_W+:OUT_W] : kept[stream_index*OUT_W+:OUT_W];
-          unused_reg[stream_index*OUT_W+:OUT_W] <= grant_last_reg[stream_index] ?
-              unused_plus[stream_index*OUT_W+:OUT_W] : unused_kept[stream_index*OUT_W+:OUT_W];
-          if (grant[stream_index]) begin
-            granted_reg[stream_index*CREDIT_W+:CREDIT_W] <=
-                granted_plus[stream_index*CREDIT_W+:CREDIT_W];
-          end
+        end else if (grant[stream_index]) begin
+          granted_reg[stream_index*CREDIT_W+:CREDIT_W] <=
+              granted_plus[stream_index*CREDIT_W+:CREDIT_W];
         end
       end
+      settled_reg <= settled_next;
+      unused_reg <= unused_next;
+      held_reg <= held_next;
+      below_reserve_reg <= below_reserve_next;
+      below_reserve_plus_reg <= below_reserve_plus_next;
+      below_cap_reg <= below_cap_next;
+      below_cap_plus_reg <= below_cap_plus_next;
+      idle_room_reg <= idle_room_next;
       grant_last_reg <= grant;
       used_sum_reg <= used_sum;
 
       // Idle limits from the flits stored in each epoch
       epoch_reg <= epoch_reg + 1'b1;
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
+        idle_limit_reg[stream_index*OUT_W+:OUT_W] <= idle_limit_next[stream_index*OUT_W+:OUT_W];
         if (epoch_reg == {EPOCH_W{1'b1}}) begin
           epoch_used_reg[stream_index*USED_W+:USED_W] <= {
             {(USED_W - 1) {1'b0}}, used_reg[stream_index]
           };
-          idle_limit_reg[stream_index*OUT_W+:OUT_W] <= IDLE_BASE +
-              {{(OUT_W - USED_W) {1'b0}}, epoch_used_reg[stream_index*USED_W+:USED_W]};
         end else if (used_reg[stream_index]) begin
           epoch_used_reg[stream_index*USED_W+:USED_W] <=
               epoch_used_reg[stream_index*USED_W+:USED_W] + 1'b1;

@@ -423,9 +423,9 @@ module tb_flit_store;
   task automatic report_state(input int stream);
     int states[8];
     for (int slot = 0; slot < Slots; slot++) states[u_dut.state_reg[slot*3+:3]]++;
-    $display("flit_store: stream %0d credit %0d next BSN %0d next release %0d outstanding %h",
+    $display("flit_store: stream %0d credit %0d next BSN %0d next release %0d settled %h",
              stream, credit(stream), next_bsn[stream], release_next[stream],
-             u_dut.u_credit.outstanding_reg);
+             u_dut.u_credit.settled_reg);
     $display("flit_store: slots free %0d writing %0d held %0d released %0d reading %0d discarded %0d parked %0d",
              states[0], states[1], states[2], states[3], states[4], states[5], parked.size());
   endtask
