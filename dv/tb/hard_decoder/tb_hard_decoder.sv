@@ -1030,51 +1030,139 @@ module tb_hard_decoder;
     drain_escalations();
   endtask
 
-  // Cover points: every case kind and every escalation outcome
-  task automatic check_cover(input string name, input int count);
-    $display("cover %s: %0d", name, count);
-    if (count == 0) fail_check($sformatf("cover point %s never hit", name));
-    else pass_check();
-  endtask
+  // Cover points. Each one is a count of the monitor or the bench, and the
+  // covergroup takes a sample in the cycle its count rises, read at the
+  // falling edge. The bench also fails a run that misses one.
+  typedef enum int {
+    CoverKindClean,
+    CoverKindRandomErrors,
+    CoverKindSecondPass,
+    CoverKindResidualSquare,
+    CoverKindShortenedRefusal,
+    CoverKindShortenedNoise,
+    CoverKindZeroSyndrome,
+    CoverKindMiscorrection,
+    CoverKindAwgnBer1e3,
+    CoverKindAwgnBer1e5,
+    CoverKindResidualShortened,
+    CoverKindResidualOneDirection,
+    CoverKindCorrectedSaturation,
+    CoverVerdictOk,
+    CoverVerdictEscalate,
+    CoverBlockAbort,
+    CoverEscGrant,
+    CoverEscRefuse,
+    CoverEscSameCycleAnswer,
+    CoverEscCopy,
+    CoverEscBackpressure,
+    CoverEscStalledWordHeld,
+    CoverEscRequestWaited,
+    CoverEscCopyAbort,
+    CoverEscWithdrawal,
+    CoverEscDrop,
+    CoverRestartCopyAbort,
+    CoverRestartDrainDrop,
+    CoverRestartDrainAfterFall,
+    CoverRestartDrainCopy,
+    CoverRestartDrainRequest,
+    CoverRestartEdgeDrop,
+    CoverThroughAdapterBlocks,
+    CoverCount
+  } cover_e;
+
+  covergroup hard_decoder_cg with function sample (cover_e point);
+    kind_cp: coverpoint point {
+      bins kind_clean = {CoverKindClean};
+      bins kind_random_errors = {CoverKindRandomErrors};
+      bins kind_second_pass = {CoverKindSecondPass};
+      bins kind_residual_square = {CoverKindResidualSquare};
+      bins kind_shortened_refusal = {CoverKindShortenedRefusal};
+      bins kind_shortened_noise = {CoverKindShortenedNoise};
+      bins kind_zero_syndrome = {CoverKindZeroSyndrome};
+      bins kind_miscorrection = {CoverKindMiscorrection};
+      bins kind_awgn_ber_1e_3 = {CoverKindAwgnBer1e3};
+      bins kind_awgn_ber_1e_5 = {CoverKindAwgnBer1e5};
+      bins kind_residual_shortened = {CoverKindResidualShortened};
+      bins kind_residual_one_direction = {CoverKindResidualOneDirection};
+      bins kind_corrected_saturation = {CoverKindCorrectedSaturation};
+    }
+    verdict_cp: coverpoint point {
+      bins verdict_ok = {CoverVerdictOk};
+      bins verdict_escalate = {CoverVerdictEscalate};
+      bins block_abort = {CoverBlockAbort};
+      bins through_adapter_blocks = {CoverThroughAdapterBlocks};
+    }
+    escalation_cp: coverpoint point {
+      bins esc_grant = {CoverEscGrant};
+      bins esc_refuse = {CoverEscRefuse};
+      bins esc_same_cycle_answer = {CoverEscSameCycleAnswer};
+      bins esc_copy = {CoverEscCopy};
+      bins esc_backpressure = {CoverEscBackpressure};
+      bins esc_stalled_word_held = {CoverEscStalledWordHeld};
+      bins esc_request_waited = {CoverEscRequestWaited};
+      bins esc_copy_abort = {CoverEscCopyAbort};
+      bins esc_withdrawal = {CoverEscWithdrawal};
+      bins esc_drop = {CoverEscDrop};
+    }
+    restart_cp: coverpoint point {
+      bins restart_copy_abort = {CoverRestartCopyAbort};
+      bins restart_drain_drop = {CoverRestartDrainDrop};
+      bins restart_drain_after_fall = {CoverRestartDrainAfterFall};
+      bins restart_drain_copy = {CoverRestartDrainCopy};
+      bins restart_drain_request = {CoverRestartDrainRequest};
+      bins restart_edge_drop = {CoverRestartEdgeDrop};
+    }
+  endgroup
+
+  hard_decoder_cg hard_decoder_coverage = new();
+
+  function automatic int cover_count(input cover_e point);
+    if (int'(point) < KINDS_USED) return u_mon.kind_seen[point];
+    case (point)
+      CoverVerdictOk: return u_mon.verdicts_ok;
+      CoverVerdictEscalate: return u_mon.verdicts_escalate;
+      CoverBlockAbort: return u_mon.blocks_aborted;
+      CoverEscGrant: return u_mon.esc_grants;
+      CoverEscRefuse: return u_mon.esc_refusals;
+      CoverEscSameCycleAnswer: return u_mon.esc_same_cycle_answers;
+      CoverEscCopy: return u_mon.esc_copies;
+      CoverEscBackpressure: return u_mon.esc_backpressure;
+      CoverEscStalledWordHeld: return u_mon.esc_stall_checks;
+      CoverEscRequestWaited: return u_mon.esc_request_waits;
+      CoverEscCopyAbort: return u_mon.esc_copy_aborts;
+      CoverEscWithdrawal: return u_mon.esc_withdrawals;
+      CoverEscDrop: return u_mon.esc_drops;
+      CoverRestartCopyAbort: return u_mon.restart_copy_aborts;
+      CoverRestartDrainDrop: return drain_drops;
+      CoverRestartDrainAfterFall: return drain_drops_after_fall;
+      CoverRestartDrainCopy: return drain_rises_copy;
+      CoverRestartDrainRequest: return drain_rises_request;
+      CoverRestartEdgeDrop: return edge_drops;
+      CoverThroughAdapterBlocks: return adapter_blocks;
+      default: return 0;
+    endcase
+  endfunction
+
+  int cover_seen[CoverCount];
+
+  initial foreach (cover_seen[point]) cover_seen[point] = 0;
+
+  always @(negedge clk) begin : cover_sample
+    int count;
+    for (int point = 0; point < CoverCount; point++) begin
+      count = cover_count(cover_e'(point));
+      if (count > cover_seen[point]) hard_decoder_coverage.sample(cover_e'(point));
+      cover_seen[point] = count;
+    end
+  end
 
   task automatic check_covers();
-    string kind_name[KINDS_USED];
-    kind_name = '{
-        "clean",
-        "random_errors",
-        "second_pass",
-        "residual_square",
-        "shortened_refusal",
-        "shortened_noise",
-        "zero_syndrome",
-        "miscorrection",
-        "awgn_ber_1e-3",
-        "awgn_ber_1e-5",
-        "residual_shortened",
-        "residual_one_direction",
-        "corrected_saturation"
-    };
-    for (int k = 0; k < KINDS_USED; k++) check_cover({"kind_", kind_name[k]}, u_mon.kind_seen[k]);
-    check_cover("verdict_ok", u_mon.verdicts_ok);
-    check_cover("verdict_escalate", u_mon.verdicts_escalate);
-    check_cover("block_abort", u_mon.blocks_aborted);
-    check_cover("esc_grant", u_mon.esc_grants);
-    check_cover("esc_refuse", u_mon.esc_refusals);
-    check_cover("esc_same_cycle_answer", u_mon.esc_same_cycle_answers);
-    check_cover("esc_copy", u_mon.esc_copies);
-    check_cover("esc_backpressure", u_mon.esc_backpressure);
-    check_cover("esc_stalled_word_held", u_mon.esc_stall_checks);
-    check_cover("esc_request_waited", u_mon.esc_request_waits);
-    check_cover("esc_copy_abort", u_mon.esc_copy_aborts);
-    check_cover("esc_withdrawal", u_mon.esc_withdrawals);
-    check_cover("esc_drop", u_mon.esc_drops);
-    check_cover("restart_copy_abort", u_mon.restart_copy_aborts);
-    check_cover("restart_drain_drop", drain_drops);
-    check_cover("restart_drain_after_fall", drain_drops_after_fall);
-    check_cover("restart_drain_copy", drain_rises_copy);
-    check_cover("restart_drain_request", drain_rises_request);
-    check_cover("restart_edge_drop", edge_drops);
-    check_cover("through_adapter_blocks", adapter_blocks);
+    cover_e point;
+    for (int index = 0; index < CoverCount; index++) begin
+      point = cover_e'(index);
+      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
+      else pass_check();
+    end
     $display("verdict latency %0d cycles, %0d verdicts", u_mon.latency_max_seen, u_mon.verdicts);
   endtask
 
