@@ -470,12 +470,6 @@ module tb_soft_decoder;
     set_policy_all(1000, 0, 0);
   endtask
 
-  // Cover points
-  task automatic check_cover(input string name, input int count);
-    $display("cover %s: %0d", name, count);
-    if (count == 0) fail_check($sformatf("cover point %s never hit", name));
-    else pass_check();
-  endtask
 
   function automatic int sum_monitors(input string what, input int index);
     int total;
@@ -497,35 +491,151 @@ module tb_soft_decoder;
     return total;
   endfunction
 
+  // Cover points. Each one is a count of the monitors or the bench, and the
+  // covergroup takes a sample in the cycle its count rises, read at the
+  // falling edge. The bench also fails a run that misses one.
+  typedef enum int {
+    CoverStopAfterHalf0,
+    CoverStopAfterHalf1,
+    CoverStopAfterHalf2,
+    CoverStopAfterHalf3,
+    CoverStopAfterHalf4,
+    CoverStopAfterHalf5,
+    CoverStopAfterHalf6,
+    CoverStopAfterHalf7,
+    CoverStopAfterHalf8,
+    CoverFailAfterHalf8,
+    CoverKindClean,
+    CoverKindCleanShortenedOnes,
+    CoverKindStopHalf,
+    CoverRow56NoSurvivor,
+    CoverCrossingColumnDroppedCandidate,
+    CoverLeastReliableTie,
+    CoverMetricTie,
+    CoverConcurrentWordMissing,
+    CoverExtrinsicSaturated,
+    CoverSoftInputSaturated,
+    CoverNoisePoint0,
+    CoverNoisePoint1,
+    CoverNoisePoint2,
+    CoverNoisePoint3,
+    CoverNoisePoint4,
+    CoverNoisePoint5,
+    CoverNoisePoint6,
+    CoverNoisePoint7,
+    CoverNoisePoint8,
+    CoverNoisePoint9,
+    CoverOutputBackpressure,
+    CoverBothDecodersBusy,
+    CoverBackToBackLoads,
+    CoverLoadDuringOtherUnload,
+    CoverLoadDuringOtherDecode,
+    CoverResetWhileDecoding,
+    CoverResetWhileLoading,
+    CoverResetWhileUnloading,
+    CoverLoadInFirstCycleAfterReset,
+    CoverCount
+  } cover_e;
+
+  covergroup soft_decoder_cg with function sample (cover_e point);
+    halves_cp: coverpoint point {
+      bins stop_after_half_0 = {CoverStopAfterHalf0};
+      bins stop_after_half_1 = {CoverStopAfterHalf1};
+      bins stop_after_half_2 = {CoverStopAfterHalf2};
+      bins stop_after_half_3 = {CoverStopAfterHalf3};
+      bins stop_after_half_4 = {CoverStopAfterHalf4};
+      bins stop_after_half_5 = {CoverStopAfterHalf5};
+      bins stop_after_half_6 = {CoverStopAfterHalf6};
+      bins stop_after_half_7 = {CoverStopAfterHalf7};
+      bins stop_after_half_8 = {CoverStopAfterHalf8};
+      bins fail_after_half_8 = {CoverFailAfterHalf8};
+    }
+    kind_cp: coverpoint point {
+      bins kind_clean = {CoverKindClean};
+      bins kind_clean_shortened_ones = {CoverKindCleanShortenedOnes};
+      bins kind_stop_half = {CoverKindStopHalf};
+    }
+    flag_cp: coverpoint point {
+      bins row_56_no_survivor = {CoverRow56NoSurvivor};
+      bins crossing_column_dropped_candidate = {CoverCrossingColumnDroppedCandidate};
+      bins least_reliable_tie = {CoverLeastReliableTie};
+      bins metric_tie = {CoverMetricTie};
+      bins concurrent_word_missing = {CoverConcurrentWordMissing};
+      bins extrinsic_saturated = {CoverExtrinsicSaturated};
+      bins soft_input_saturated = {CoverSoftInputSaturated};
+    }
+    noise_cp: coverpoint point {
+      bins noise_point_0 = {CoverNoisePoint0};
+      bins noise_point_1 = {CoverNoisePoint1};
+      bins noise_point_2 = {CoverNoisePoint2};
+      bins noise_point_3 = {CoverNoisePoint3};
+      bins noise_point_4 = {CoverNoisePoint4};
+      bins noise_point_5 = {CoverNoisePoint5};
+      bins noise_point_6 = {CoverNoisePoint6};
+      bins noise_point_7 = {CoverNoisePoint7};
+      bins noise_point_8 = {CoverNoisePoint8};
+      bins noise_point_9 = {CoverNoisePoint9};
+    }
+    traffic_cp: coverpoint point {
+      bins output_backpressure = {CoverOutputBackpressure};
+      bins both_decoders_busy = {CoverBothDecodersBusy};
+      bins back_to_back_loads = {CoverBackToBackLoads};
+      bins load_during_other_unload = {CoverLoadDuringOtherUnload};
+      bins load_during_other_decode = {CoverLoadDuringOtherDecode};
+      bins reset_while_decoding = {CoverResetWhileDecoding};
+      bins reset_while_loading = {CoverResetWhileLoading};
+      bins reset_while_unloading = {CoverResetWhileUnloading};
+      bins load_in_first_cycle_after_reset = {CoverLoadInFirstCycleAfterReset};
+    }
+  endgroup
+
+  soft_decoder_cg soft_decoder_coverage = new();
+
+  function automatic int cover_count(input cover_e point);
+    if (point >= CoverStopAfterHalf0 && point <= CoverStopAfterHalf8)
+      return sum_monitors("halves", point - CoverStopAfterHalf0);
+    if (point >= CoverRow56NoSurvivor && point <= CoverSoftInputSaturated)
+      return sum_monitors("flag", point - CoverRow56NoSurvivor);
+    if (point >= CoverNoisePoint0 && point <= CoverNoisePoint9)
+      return sum_monitors("point", point - CoverNoisePoint0);
+    case (point)
+      CoverKindClean: return sum_monitors("kind", KIND_CLEAN);
+      CoverKindCleanShortenedOnes: return sum_monitors("kind", KIND_CLEAN_SHORTENED_ONES);
+      CoverKindStopHalf: return sum_monitors("kind", KIND_STOP_HALF);
+      CoverFailAfterHalf8: return sum_monitors("failed", 0);
+      CoverOutputBackpressure: return sum_monitors("stall", 0);
+      CoverBothDecodersBusy: return both_busy_cycles;
+      CoverBackToBackLoads: return back_to_back_loads;
+      CoverLoadDuringOtherUnload: return load_during_unload;
+      CoverLoadDuringOtherDecode: return load_during_decode;
+      CoverResetWhileDecoding: return resets_in_decode;
+      CoverResetWhileLoading: return resets_in_load;
+      CoverResetWhileUnloading: return resets_in_unload;
+      CoverLoadInFirstCycleAfterReset: return first_cycle_loads;
+      default: return 0;
+    endcase
+  endfunction
+
+  int cover_seen[CoverCount];
+
+  initial foreach (cover_seen[point]) cover_seen[point] = 0;
+
+  always @(negedge clk) begin : cover_sample
+    int count;
+    for (int point = 0; point < CoverCount; point++) begin
+      count = cover_count(cover_e'(point));
+      if (count > cover_seen[point]) soft_decoder_coverage.sample(cover_e'(point));
+      cover_seen[point] = count;
+    end
+  end
+
   task automatic check_covers();
-    string flag_name[FLAGS];
-    flag_name = '{
-        "row_56_no_survivor",
-        "crossing_column_dropped_candidate",
-        "least_reliable_tie",
-        "metric_tie",
-        "concurrent_word_missing",
-        "extrinsic_saturated",
-        "soft_input_saturated"
-    };
-    for (int h = 0; h <= HALVES; h++)
-      check_cover($sformatf("stop_after_half_%0d", h), sum_monitors("halves", h));
-    check_cover("fail_after_half_8", sum_monitors("failed", 0));
-    check_cover("kind_clean", sum_monitors("kind", KIND_CLEAN));
-    check_cover("kind_clean_shortened_ones", sum_monitors("kind", KIND_CLEAN_SHORTENED_ONES));
-    check_cover("kind_stop_half", sum_monitors("kind", KIND_STOP_HALF));
-    for (int f = 0; f < FLAGS; f++) check_cover(flag_name[f], sum_monitors("flag", f));
-    for (int p = 0; p < NOISE_POINTS; p++)
-      check_cover($sformatf("noise_point_%0d", p), sum_monitors("point", p));
-    check_cover("output_backpressure", sum_monitors("stall", 0));
-    check_cover("both_decoders_busy", both_busy_cycles);
-    check_cover("back_to_back_loads", back_to_back_loads);
-    check_cover("load_during_other_unload", load_during_unload);
-    check_cover("load_during_other_decode", load_during_decode);
-    check_cover("reset_while_decoding", resets_in_decode);
-    check_cover("reset_while_loading", resets_in_load);
-    check_cover("reset_while_unloading", resets_in_unload);
-    check_cover("load_in_first_cycle_after_reset", first_cycle_loads);
+    cover_e point;
+    for (int index = 0; index < CoverCount; index++) begin
+      point = cover_e'(index);
+      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
+      else pass_check();
+    end
 
     for (int d = 0; d < DECODERS; d++) begin
       if (d == 0)
