@@ -181,6 +181,68 @@ module replay_buffer_agent #(
   int                   count_timeouts;
   int                   count_races;
 
+  // The counts above go to the coverage data as well. The covergroup takes a
+  // sample in the cycle a count rises, read at the falling edge.
+  typedef enum int {
+    CoverPsnWraps,
+    CoverGenWraps,
+    CoverDupNaks,
+    CoverRemoteNaks,
+    CoverAwayMarks,
+    CoverReadCopyMeets,
+    CoverDownMerges,
+    CoverFlushes,
+    CoverTimeouts,
+    CoverRaces,
+    CoverCount
+  } cover_e;
+
+  covergroup replay_buffer_cg with function sample (cover_e point);
+    scenario_cp: coverpoint point {
+      bins psn_wraps = {CoverPsnWraps};
+      bins gen_wraps = {CoverGenWraps};
+      bins dup_naks = {CoverDupNaks};
+      bins remote_naks = {CoverRemoteNaks};
+      bins away_marks = {CoverAwayMarks};
+      bins read_copy_meets = {CoverReadCopyMeets};
+      bins down_merges = {CoverDownMerges};
+      bins flushes = {CoverFlushes};
+      bins timeouts = {CoverTimeouts};
+      bins races = {CoverRaces};
+    }
+  endgroup
+
+  replay_buffer_cg replay_buffer_coverage = new();
+
+  function automatic int cover_count(input cover_e point);
+    case (point)
+      CoverPsnWraps: return count_psn_wraps;
+      CoverGenWraps: return count_gen_wraps;
+      CoverDupNaks: return count_dup_naks;
+      CoverRemoteNaks: return count_remote_naks;
+      CoverAwayMarks: return count_away_marks;
+      CoverReadCopyMeets: return count_read_copy_meets;
+      CoverDownMerges: return count_down_merges;
+      CoverFlushes: return count_flushes;
+      CoverTimeouts: return count_timeouts;
+      CoverRaces: return count_races;
+      default: return 0;
+    endcase
+  endfunction
+
+  int cover_seen[CoverCount];
+
+  initial foreach (cover_seen[point]) cover_seen[point] = 0;
+
+  always @(negedge clk) begin : cover_sample
+    int count;
+    for (int point = 0; point < CoverCount; point++) begin
+      count = cover_count(cover_e'(point));
+      if (count > cover_seen[point]) replay_buffer_coverage.sample(cover_e'(point));
+      cover_seen[point] = count;
+    end
+  end
+
   function automatic bit coin();
     return $urandom_range(0, 1) == 1;
   endfunction
