@@ -41,17 +41,34 @@ module tb_common_clock_gate;
 
   always @(posedge gclk) gated_edges++;
 
+  // What opened the gate at each rising edge, and an enable that moved late
+  // in the low phase
+  covergroup gate_cg with function sample (bit gate_enable, bit gate_test_enable, bit moved);
+    open_cp: coverpoint {gate_enable, gate_test_enable} {
+      bins closed = {2'b00};
+      bins test_enable_only = {2'b01};
+      bins enable_only = {2'b10};
+      bins both = {2'b11};
+    }
+    moved_cp: coverpoint moved {bins enable_moved_late = {1'b1};}
+  endgroup
+
+  gate_cg gate_coverage = new();
+
   // One clock cycle: rising edge at 0, falling edge at 5, enables move at
   // offsets that stay clear of both edges
   initial begin
     logic gate_open;
+    bit   moved_late;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       // Low phase: the gate may follow the enable
       #1 enable = 1'(($urandom_range(0, 2)) != 0);
       test_enable = ($urandom_range(0, 9) == 0);
       #1 check(!gclk, "gclk low while clk is low");
-      if ($urandom_range(0, 3) == 0) #1 enable = !enable;
+      moved_late = $urandom_range(0, 3) == 0;
+      if (moved_late) #1 enable = !enable;
       gate_open = enable || test_enable;
+      gate_coverage.sample(enable, test_enable, moved_late);
       #1 clk = 1'b1;
 
       // High phase: the gate must hold what it saw at the rising edge

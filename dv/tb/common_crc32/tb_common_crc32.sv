@@ -107,6 +107,28 @@ module tb_common_crc32;
     return bits;
   endfunction
 
+  // Step widths that were checked, from the initial all-ones value or another state
+  covergroup step_cg with function sample (int width, bit initial_value);
+    width_cp: coverpoint width {
+      bins width_8 = {8};
+      bins width_32 = {32};
+      bins width_72 = {72};
+      bins width_456 = {456};
+    }
+    start_cp: coverpoint initial_value {
+      bins all_ones = {1'b1};
+      bins other = {1'b0};
+    }
+  endgroup
+
+  step_cg step_coverage = new();
+
+  task automatic check_step(input logic condition, input string what, input int width,
+                            input logic [31:0] state);
+    check(condition, what);
+    step_coverage.sample(width, state == 32'hffffffff);
+  endtask
+
   task automatic apply();
     @(negedge clk);
     @(posedge clk);
@@ -121,7 +143,7 @@ module tb_common_crc32;
     crc_in_72 = 32'hffffffff;
     data_72 = digits;
     apply();
-    check(~crc_out_72 == ZlibCheckDigits, "check digits in one step");
+    check_step(~crc_out_72 == ZlibCheckDigits, "check digits in one step", 72, crc_in_72);
 
     running = 32'hffffffff;
     for (int index = 0; index < 9; index++) begin
@@ -157,10 +179,11 @@ module tb_common_crc32;
       crc_in_456 = state ^ 32'h5a5a5a5a;
       data_456 = bits;
       apply();
-      check(crc_out_8 == reference(crc_in_8, bits, 8), "random 8-bit step");
-      check(crc_out_32 == reference(crc_in_32, bits, 32), "random 32-bit step");
-      check(crc_out_72 == reference(crc_in_72, bits, 72), "random 72-bit step");
-      check(crc_out_456 == reference(crc_in_456, bits, 456), "random 456-bit step");
+      check_step(crc_out_8 == reference(crc_in_8, bits, 8), "random 8-bit step", 8, crc_in_8);
+      check_step(crc_out_32 == reference(crc_in_32, bits, 32), "random 32-bit step", 32, crc_in_32);
+      check_step(crc_out_72 == reference(crc_in_72, bits, 72), "random 72-bit step", 72, crc_in_72);
+      check_step(crc_out_456 == reference(crc_in_456, bits, 456), "random 456-bit step", 456,
+                 crc_in_456);
     end
 
     $display("common_crc32: %0d passed, %0d failed", passed, failed);

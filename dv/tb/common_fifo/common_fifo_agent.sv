@@ -27,6 +27,25 @@ module common_fifo_agent #(
   int               ready_percent = 50;
   int               clear_permille = 0;
 
+  // Fill level and handshakes of every cycle, clears and the first cycle after reset
+  covergroup fifo_cg with function sample (int fill, bit push, bit pop, bit clear_words, bit first);
+    fill_cp: coverpoint fill {
+      bins empty = {0};
+      bins partial = {[1 : DEPTH - 1]};
+      bins full = {DEPTH};
+    }
+    transfer_cp: coverpoint {push, pop} {
+      bins idle = {2'b00};
+      bins pop_only = {2'b01};
+      bins push_only = {2'b10};
+      bins push_and_pop = {2'b11};
+    }
+    clear_cp: coverpoint clear_words {bins clear_with_words = {1'b1};}
+    first_cp: coverpoint first {bins push_first_cycle = {1'b1};}
+  endgroup
+
+  fifo_cg fifo_coverage = new();
+
   logic [WIDTH-1:0] expected              [$];
   logic             was_in_reset = 1'b1;
   logic             previous_rst_n = 1'b0;
@@ -111,8 +130,11 @@ module common_fifo_agent #(
       expected.delete();
     end else if (clear) begin
       check(!s_ready && !m_valid, "quiet in clear");
+      fifo_coverage.sample(expected.size(), 1'b0, 1'b0, expected.size() != 0, 1'b0);
       expected.delete();
     end else begin
+      fifo_coverage.sample(expected.size(), s_valid && s_ready, m_valid && m_ready, 1'b0,
+                           !previous_rst_n && s_valid && s_ready);
       check(int'(level) == expected.size(), "level");
       check(s_ready == (expected.size() < DEPTH), "s_ready against room");
       check(m_valid == (expected.size() > 0), "m_valid against words");

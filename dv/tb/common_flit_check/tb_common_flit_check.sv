@@ -99,6 +99,21 @@ module tb_common_flit_check;
   int bad_crc_verdicts = 0;
   int bad_kind_verdicts = 0;
 
+  // Verdicts of the CRC and kind checks, two cycles after beat 7
+  covergroup verdict_cg with function sample (bit crc_ok, bit kind_ok);
+    crc_cp: coverpoint crc_ok {
+      bins crc_good = {1'b1};
+      bins crc_bad = {1'b0};
+    }
+    kind_cp: coverpoint kind_ok {
+      bins kind_good = {1'b1};
+      bins kind_bad = {1'b0};
+    }
+    crc_kind: cross crc_cp, kind_cp;
+  endgroup
+
+  verdict_cg verdict_coverage = new();
+
   always @(posedge clk) begin
     int due;
     due = 0;
@@ -113,6 +128,7 @@ module tb_common_flit_check;
       verdicts++;
       if (!pending[0].crc_ok) bad_crc_verdicts++;
       if (!pending[0].kind_ok) bad_kind_verdicts++;
+      verdict_coverage.sample(pending[0].crc_ok, pending[0].kind_ok);
       void'(pending.pop_front());
     end else if (rst_n) begin
       check(!m_done, "no m_done without a frame");
@@ -199,6 +215,22 @@ module tb_common_flit_check;
   localparam int Aborted = 3;
   localparam int Restarted = 4;
 
+  // Frames sent, by scenario and with or without gaps
+  covergroup frame_cg with function sample (int scenario, bit gaps);
+    scenario_cp: coverpoint scenario {
+      bins clean = {Clean};
+      bins swapped = {Swapped};
+      bins aborted = {Aborted};
+      bins restarted = {Restarted};
+    }
+    gaps_cp: coverpoint gaps {
+      bins back_to_back = {1'b0};
+      bins with_gaps = {1'b1};
+    }
+  endgroup
+
+  frame_cg frame_coverage = new();
+
   task automatic send_frame(input int scenario, input int gap_percent);
     logic crc_ok;
     logic kind_ok;
@@ -207,6 +239,8 @@ module tb_common_flit_check;
 
     int swap_first;
     int twin_beat;
+
+    frame_coverage.sample(scenario, gap_percent != 0);
 
     // Swaps stay clear of the header beat and of the beats with the CRC
     swap_first = $urandom_range(1, LastBeat - 3);

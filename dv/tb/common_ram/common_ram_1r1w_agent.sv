@@ -86,6 +86,26 @@ module common_ram_1r1w_agent #(
     done = 1'b1;
   end
 
+  // Ports used in every cycle, a read meeting the write of its word, and both end addresses
+  covergroup ram_1r1w_cg with function sample (bit read, bit write, bit same_address, int address);
+    ports_cp: coverpoint {read, write} {
+      bins idle = {2'b00};
+      bins write_only = {2'b01};
+      bins read_only = {2'b10};
+      bins read_and_write = {2'b11};
+    }
+    collision_cp: coverpoint read && write && same_address {bins read_meets_write = {1'b1};}
+    address_cp: coverpoint address {
+      bins first = {0};
+      bins last = {DEPTH - 1};
+    }
+  endgroup
+
+  ram_1r1w_cg ram_1r1w_coverage = new();
+
+  always @(posedge clk)
+    ram_1r1w_coverage.sample(rd_en, wr_en, rd_addr == wr_addr, rd_en ? int'(rd_addr) : -1);
+
   always @(posedge clk) begin
     if (read_check) begin
       check(rd_data == read_expect, "read data");

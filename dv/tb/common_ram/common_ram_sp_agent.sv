@@ -81,6 +81,38 @@ module common_ram_sp_agent #(
     done = 1'b1;
   end
 
+  // Operation of every cycle, reads of a word just written, and both end addresses
+  localparam int OperationIdle = 0;
+  localparam int OperationRead = 1;
+  localparam int OperationWrite = 2;
+
+  covergroup ram_sp_cg with function sample (int operation, bit after_write, int address);
+    operation_cp: coverpoint operation {
+      bins idle = {OperationIdle};
+      bins read = {OperationRead};
+      bins write = {OperationWrite};
+    }
+    after_write_cp: coverpoint after_write {bins read_after_write = {1'b1};}
+    address_cp: coverpoint address {
+      bins first = {0};
+      bins last = {DEPTH - 1};
+    }
+  endgroup
+
+  ram_sp_cg ram_sp_coverage = new();
+
+  logic              last_write = 1'b0;
+  logic [ADDR_W-1:0] last_write_addr;
+
+  always @(posedge clk) begin
+    if (!en) ram_sp_coverage.sample(OperationIdle, 1'b0, -1);
+    else
+      ram_sp_coverage.sample(we ? OperationWrite : OperationRead,
+                             !we && last_write && last_write_addr == addr, int'(addr));
+    last_write <= en && we;
+    last_write_addr <= addr;
+  end
+
   always @(posedge clk) begin
     if (read_check) begin
       check(rdata == read_expect, "read data");

@@ -20,7 +20,37 @@ module common_rr_arbiter_agent #(
   int           advance_percent = 70;
   int           drop_permille = 10;
 
+  // Requesters in each cycle, grants held without advance, wrap of the
+  // priority and the longest wait that round robin allows
+  localparam int RequestsNone = 0;
+  localparam int RequestsOne = 1;
+  localparam int RequestsSeveral = 2;
+  localparam int RequestsAll = 3;
+
+  covergroup arbiter_cg with function sample (int requests, bit held, bit wrapped, bit longest);
+    requests_cp: coverpoint requests {
+      bins none = {RequestsNone};
+      bins one = {RequestsOne};
+      bins several = {RequestsSeveral};
+      bins all = {RequestsAll};
+    }
+    held_cp: coverpoint held {bins grant_held = {1'b1};}
+    wrap_cp: coverpoint wrapped {bins priority_wrap = {1'b1};}
+    wait_cp: coverpoint longest {bins longest_wait = {1'b1};}
+  endgroup
+
+  arbiter_cg arbiter_coverage = new();
+
+  function automatic int requests_kind();
+    if (req == '0) return RequestsNone;
+    if (req == '1) return RequestsAll;
+    if ($countones(req) == 1) return RequestsOne;
+    return RequestsSeveral;
+  endfunction
+
   int           next_priority;
+  bit           cover_wrapped;
+  bit           cover_longest;
   logic [N-1:0] served = '0;
   int           waited                   [N];
 
@@ -86,19 +116,24 @@ module common_rr_arbiter_agent #(
       for (int index = 0; index < N; index++) waited[index] = 0;
     end else begin
       check(grant == expected_grant(), "grant against model");
+      cover_wrapped = 1'b0;
+      cover_longest = 1'b0;
       if (advance) begin
         for (int index = 0; index < N; index++) begin
           if (grant[index]) begin
+            cover_wrapped = N > 1 && index < next_priority;
             next_priority = (index + 1) % N;
             waited[index] = 0;
           end else if (req[index]) begin
             waited[index]++;
             if (waited[index] > longest_wait) longest_wait = waited[index];
+            if (waited[index] == N - 1) cover_longest = 1'b1;
             check(waited[index] < N, "no requester waits N grants");
           end
         end
         grants_taken++;
       end
+      arbiter_coverage.sample(requests_kind(), (|grant) && !advance, cover_wrapped, cover_longest);
       served <= advance ? grant : '0;
       for (int index = 0; index < N; index++) begin
         if (!req[index]) waited[index] = 0;
