@@ -188,6 +188,28 @@ module tb_flit_store;
     return Old;
   endfunction
 
+  // Outcome and distance from the next release of every kept commit, and a
+  // stored flit whose BSN lies past the wrap of the window's head
+  covergroup commit_cg with function sample (logic [1:0] outcome, int distance, bit wrapped);
+    outcome_cp: coverpoint outcome {
+      bins stored = {Stored};
+      bins duplicate = {Duplicate};
+      bins beyond_credit = {Beyond};
+      bins old_duplicate = {Old};
+    }
+    distance_cp: coverpoint distance {
+      bins d_0 = {0};
+      bins d_255 = {255};
+      bins d_256 = {256};
+      bins d_511 = {511};
+      bins d_512 = {512};
+      bins d_1023 = {1023};
+    }
+    wrap_cp: coverpoint wrapped {bins window_wrap = {1'b1};}
+  endgroup
+
+  commit_cg commit_coverage = new();
+
   // Commit outcome against the model. Where a release meets the commit the head
   // may already have moved past stored flits, so every head from the next one
   // to release up to the first gap is accepted.
@@ -201,6 +223,8 @@ module tb_flit_store;
     bundle = stream >> 1;
     bsn = flit.bsn & 1023;
     if (!flit.keep) return;
+    commit_coverage.sample(outcome, (bsn - release_next[stream]) & 1023,
+                           outcome == Stored && bsn < (release_next[stream] & 1023));
     frontier = release_next[stream];
     while (stored[stream][frontier&1023] && frontier < release_next[stream] + Window) begin
       frontier++;
@@ -653,6 +677,23 @@ module tb_flit_store;
     while (queued() != 0) @(negedge clk);
   endtask
 
+  // Bundle events with flits in the store, and one writer group held full
+  typedef enum int {
+    EventInitWithFlits,
+    EventTimeoutWithFlits,
+    EventGroupFull
+  } event_e;
+
+  covergroup event_cg with function sample (event_e kind);
+    event_cp: coverpoint kind {
+      bins init_with_flits_held = {EventInitWithFlits};
+      bins timeout_with_flits_queued = {EventTimeoutWithFlits};
+      bins one_group_full = {EventGroupFull};
+    }
+  endgroup
+
+  event_cg event_coverage = new();
+
   // Initialization of one bundle with flits held in its windows and flits
   // released to it but not read
   task automatic init_bundle(input int bundle);
@@ -679,6 +720,7 @@ module tb_flit_store;
       end
     end
     expect_init[bundle] += held;
+    if (held != 0) event_coverage.sample(EventInitWithFlits);
     @(negedge clk);
     bundle_init[bundle] = 1'b1;
     @(negedge clk);
@@ -696,6 +738,7 @@ module tb_flit_store;
       end
     end
     expect_timeout[bundle] += held;
+    if (held != 0) event_coverage.sample(EventTimeoutWithFlits);
     @(negedge clk);
     bundle_flush[bundle] = 1'b1;
     @(negedge clk);
@@ -711,12 +754,24 @@ module tb_flit_store;
   int write_wait[Writers];
   int write_wait_max = 0;
 
+  covergroup write_wait_cg with function sample (int waited);
+    wait_cp: coverpoint waited {
+      bins none = {0};
+      bins short_wait = {[1 : 8]};
+      bins nine = {9};
+      bins longer = {[10 : $]};
+    }
+  endgroup
+
+  write_wait_cg write_wait_coverage = new();
+
   always @(negedge clk) begin
     for (int writer = 0; writer < Writers; writer++) begin
       if (rst_n && s_wr_req[writer] && !s_wr_grant[writer]) begin
         write_wait[writer]++;
       end else begin
         // Cycles from the first request cycle to the grant cycle
+        if (s_wr_grant[writer]) write_wait_coverage.sample(write_wait[writer]);
         if (s_wr_grant[writer] && write_wait[writer] > write_wait_max) begin
           write_wait_max = write_wait[writer];
         end
@@ -729,7 +784,10 @@ module tb_flit_store;
   int group_full_cycles = 0;
 
   always @(negedge clk) begin
-    if (rst_n && park_group1 && u_dut.candidate_valid_reg == 2'b01) group_full_cycles++;
+    if (rst_n && park_group1 && u_dut.candidate_valid_reg == 2'b01) begin
+      group_full_cycles++;
+      event_coverage.sample(EventGroupFull);
+    end
   end
 
   // Watchdog
