@@ -154,6 +154,47 @@ module tb_link_rx;
   int escalated = 0;
   int naks = 0;
 
+  // Frames by kind, NAK decisions, soft results, and the store's grant waits
+  typedef enum int {
+    EventDataFrame,
+    EventControlFrame,
+    EventEscalatedFrame,
+    EventLostFrame,
+    EventBackToBack,
+    EventNakSent,
+    EventNakHeldByPending,
+    EventSoftResult,
+    EventReplayFillsGap
+  } event_e;
+
+  covergroup event_cg with function sample (event_e kind);
+    frame_cp: coverpoint kind {
+      bins data_frame = {EventDataFrame};
+      bins control_frame = {EventControlFrame};
+      bins escalated_frame = {EventEscalatedFrame};
+      bins lost_frame = {EventLostFrame};
+      bins back_to_back = {EventBackToBack};
+    }
+    window_cp: coverpoint kind {
+      bins nak_sent = {EventNakSent};
+      bins nak_held_by_pending = {EventNakHeldByPending};
+      bins soft_result = {EventSoftResult};
+      bins replay_fills_gap = {EventReplayFillsGap};
+    }
+  endgroup
+
+  covergroup grant_cg with function sample (int waited);
+    wait_cp: coverpoint waited {
+      bins short_wait = {[1 : 8]};
+      bins nine = {9};
+    }
+  endgroup
+
+  event_cg event_coverage = new();
+  grant_cg grant_coverage = new();
+
+  always @(posedge clk) if (rst_n && stat_nak_sent) event_coverage.sample(EventNakSent);
+
   always @(posedge clk) if (rst_n && stat_nak_sent) naks++;
 
   // Store model: grant timing
@@ -205,6 +246,7 @@ module tb_link_rx;
         check(request_open, "grant taken without an open request");
         request_open = 1'b0;
         if (cycle - request_cycle > worst_wait) worst_wait = cycle - request_cycle;
+        grant_coverage.sample(cycle - request_cycle);
         if (last_grant >= 0 && cycle - last_grant > worst_spacing && cycle - last_grant < 40)
           worst_spacing = cycle - last_grant;
         last_grant = cycle;
@@ -265,6 +307,11 @@ module tb_link_rx;
     payload_t payload;
     logic [`TRO_LINK_STATE_W-1:0] link_state;
     logic [Beats*BeatW-1:0] beats;
+
+    event_coverage.sample(data ? EventDataFrame : EventControlFrame);
+    if (escalate) event_coverage.sample(EventEscalatedFrame);
+    if (corrupt) event_coverage.sample(EventLostFrame);
+    if (gap == 0) event_coverage.sample(EventBackToBack);
 
     // A control flit carries no records or credits here, and the next PSN
     // in its info slot is the one the next data frame will use
@@ -364,6 +411,8 @@ module tb_link_rx;
     check(window[`TRO_WIN_BASE] == `TRO_PSN_W'(psn) && !window[`TRO_WIN_NAK] && pending_count == 1,
           $sformatf("escalated PSN %0d: base %0d, NAK %0d, %0d pending", psn,
                     window[`TRO_WIN_BASE], window[`TRO_WIN_NAK], pending_count));
+    if (after != 0 && !window[`TRO_WIN_NAK] && pending_count == 1)
+      event_coverage.sample(EventNakHeldByPending);
     soft_event_valid <= 1'b1;
     soft_event <= '0;
     soft_event[`TRO_SOFT_ARRIVAL] <= `TRO_ARRIVAL_W'(arrival);
@@ -371,6 +420,7 @@ module tb_link_rx;
     soft_event[`TRO_SOFT_PSN] <= `TRO_PSN_W'(psn);
     soft_event[`TRO_SOFT_DATA] <= 1'b1;
     soft_event[`TRO_SOFT_OK] <= 1'b1;
+    event_coverage.sample(EventSoftResult);
     idle(1);
     soft_event_valid <= 1'b0;
     held_psn = -1;
@@ -401,6 +451,8 @@ module tb_link_rx;
     check(window[`TRO_WIN_BASE] == `TRO_PSN_W'(next_psn) && !window[`TRO_WIN_NAK],
           $sformatf("replayed PSN %0d: base %0d, NAK %0d", psn, window[`TRO_WIN_BASE],
                     window[`TRO_WIN_NAK]));
+    if (window[`TRO_WIN_BASE] == `TRO_PSN_W'(next_psn) && !window[`TRO_WIN_NAK])
+      event_coverage.sample(EventReplayFillsGap);
   endtask
 
   task automatic random_traffic(input int frames);
