@@ -188,6 +188,91 @@ module tb_partner_loop;
 
   // Checks and the final line
 
+  // Events the partners count, at either end. The covergroup takes a sample
+  // in the cycle a count rises, read at the falling edge.
+  typedef enum int {
+    CoverReplaySent,
+    CoverNakReceived,
+    CoverCrcError,
+    CoverBitCorrected,
+    CoverDecodeFailure,
+    CoverDuplicate,
+    CoverOldDuplicate,
+    CoverControlSent,
+    CoverRestart,
+    CoverMismatch,
+    CoverInitialization,
+    CoverInitDiscard,
+    CoverTimeout,
+    CoverCount
+  } cover_e;
+
+  covergroup partner_cg with function sample (cover_e point);
+    event_cp: coverpoint point {
+      bins replay_sent = {CoverReplaySent};
+      bins nak_received = {CoverNakReceived};
+      bins crc_error = {CoverCrcError};
+      bins bit_corrected = {CoverBitCorrected};
+      bins decode_failure = {CoverDecodeFailure};
+      bins duplicate = {CoverDuplicate};
+      bins old_duplicate = {CoverOldDuplicate};
+      bins control_sent = {CoverControlSent};
+      bins restart = {CoverRestart};
+      bins mismatch = {CoverMismatch};
+      bins initialization = {CoverInitialization};
+      bins init_discard = {CoverInitDiscard};
+      bins timeout = {CoverTimeout};
+    }
+  endgroup
+
+  covergroup layout_cg with function sample (int paths, bit alone);
+    paths_cp: coverpoint paths {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+    reset_cp: coverpoint alone {
+      bins both_reset = {1'b0};
+      bins reset_alone = {1'b1};
+    }
+  endgroup
+
+  partner_cg partner_coverage = new();
+  layout_cg layout_coverage = new();
+
+  function automatic int cover_count(input cover_e point);
+    case (point)
+      CoverReplaySent: return u_a.replays_sent + u_b.replays_sent;
+      CoverNakReceived: return u_a.naks_received + u_b.naks_received;
+      CoverCrcError: return u_a.crc_errors + u_b.crc_errors;
+      CoverBitCorrected: return u_a.corrected_bits + u_b.corrected_bits;
+      CoverDecodeFailure: return u_a.decode_failures + u_b.decode_failures;
+      CoverDuplicate: return u_a.duplicates + u_b.duplicates;
+      CoverOldDuplicate: return u_a.old_duplicates + u_b.old_duplicates;
+      CoverControlSent: return u_a.control_sent + u_b.control_sent;
+      CoverRestart: return u_a.restarts + u_b.restarts;
+      CoverMismatch: return u_a.mismatches + u_b.mismatches;
+      CoverInitialization: return u_a.initializations + u_b.initializations;
+      CoverInitDiscard: return u_a.init_discards + u_b.init_discards;
+      CoverTimeout: return u_a.timeouts + u_b.timeouts;
+      default: return 0;
+    endcase
+  endfunction
+
+  int cover_seen[CoverCount];
+
+  initial foreach (cover_seen[point]) cover_seen[point] = 0;
+
+  always @(negedge clk) begin : cover_sample
+    int count;
+    for (int point = 0; point < CoverCount; point++) begin
+      count = cover_count(cover_e'(point));
+      if (count > cover_seen[point]) partner_coverage.sample(cover_e'(point));
+      cover_seen[point] = count;
+    end
+  end
+
   task automatic check(input bit condition, input string what);
     if (condition) begin
       passed++;
@@ -404,6 +489,7 @@ module tb_partner_loop;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = int'($urandom % 1000);
     path_count = 1 + seed_value % PATHS;
     reset_alone = (seed_value - 1) / PATHS % 2 == 1;
+    layout_coverage.sample(path_count, reset_alone);
 
     rst_n = 1'b0;
     b_rst_n = 1'b0;
