@@ -343,6 +343,31 @@ module tb_datapath_loop;
     tx_index <= next_index;
   end
 
+  // Encoder beats held by m_tx_ready low, at a marker and at a block's last beat
+  covergroup ready_low_cg with function sample (bit marker, bit last_beat);
+    marker_cp: coverpoint marker {bins ready_low_on_marker = {1'b1};}
+    last_beat_cp: coverpoint last_beat {bins ready_low_on_last_beat = {1'b1};}
+  endgroup
+
+  ready_low_cg ready_low_coverage = new();
+
+  // Skew spread of the lanes at each lock
+  int lock_spread = 0;
+
+  function automatic int spread_of(input int skew0, input int skew1, input int skew2, input int skew3);
+    int skews[`TRO_LANES];
+    int low;
+    int high;
+    skews = '{skew0, skew1, skew2, skew3};
+    low   = skew0;
+    high  = skew0;
+    foreach (skews[lane]) begin
+      if (skews[lane] < low) low = skews[lane];
+      if (skews[lane] > high) high = skews[lane];
+    end
+    return high - low;
+  endfunction
+
   // Encoder monitor
   always @(posedge clk) begin : encoder_monitor
     int position;
@@ -376,6 +401,9 @@ module tb_datapath_loop;
         else if (tx_data !== tx_pending_data) fail_check("m_tx_data changed before m_tx_ready");
       end
       tx_beat_new = tx_valid && !tx_pending;
+      if (tx_valid && !tx_ready)
+        ready_low_coverage.sample(position == 0,
+                                  position != 0 && (position - 1) % BLOCK_BEATS == BLOCK_BEATS - 1);
 
       // Marker as soon as it is due
       if (position == 0 && !tx_valid) begin
@@ -731,6 +759,7 @@ module tb_datapath_loop;
     rst_n <= 1'b0;
     clock_cycles(int'($urandom % RESET_CYCLES_MAX));
     u_phy.set_skews(skew0, skew1, skew2, skew3);
+    lock_spread = spread_of(skew0, skew1, skew2, skew3);
     for (int lane = 0; lane < `TRO_LANES; lane++) corrupt_markers[lane] = 0;
     @(posedge clk);
     rst_n <= 1'b1;
@@ -1051,10 +1080,101 @@ module tb_datapath_loop;
     clock_cycles(100);
   endtask
 
-  task automatic check_cover(input string name, input int count);
-    $display("cover %s: %0d", name, count);
-    if (count == 0) fail_check($sformatf("cover point %s never hit", name));
-    else pass_check();
+  // Cover points. Each one is a count of the bench or the monitor, and the
+  // covergroup takes a sample in the cycle its count rises, read at the
+  // falling edge. The bench also fails a run that misses one, except
+  // slipped_block_ok, which a run may miss.
+  typedef enum int {
+    CoverLockRise,
+    CoverLockLost,
+    CoverDeskewError,
+    CoverEncoderLatencyChecked,
+    CoverOkFramesAgainstSent,
+    CoverVerdictEscalate,
+    CoverAdapterAbort,
+    CoverLockLossMidBlock,
+    CoverSlippedBlockVerdicts,
+    CoverSlippedBlockAgainstModel,
+    CoverEscStalledWordHeld,
+    CoverSlippedBlockOk,
+    CoverCount
+  } cover_e;
+
+  covergroup datapath_loop_cg with function sample (cover_e point);
+    adapter_cp: coverpoint point {
+      bins lock_rise = {CoverLockRise};
+      bins lock_lost = {CoverLockLost};
+      bins deskew_error = {CoverDeskewError};
+      bins adapter_abort = {CoverAdapterAbort};
+      bins lock_loss_mid_block = {CoverLockLossMidBlock};
+    }
+    encoder_cp: coverpoint point {bins encoder_latency_checked = {CoverEncoderLatencyChecked};}
+    decoder_cp: coverpoint point {
+      bins ok_frames_against_sent = {CoverOkFramesAgainstSent};
+      bins verdict_escalate = {CoverVerdictEscalate};
+      bins esc_stalled_word_held = {CoverEscStalledWordHeld};
+    }
+    slip_cp: coverpoint point {
+      bins slipped_block_verdicts = {CoverSlippedBlockVerdicts};
+      bins slipped_block_against_model = {CoverSlippedBlockAgainstModel};
+      bins slipped_block_ok = {CoverSlippedBlockOk};
+    }
+  endgroup
+
+  datapath_loop_cg datapath_loop_coverage = new();
+
+  covergroup lock_cg with function sample (int spread);
+    spread_cp: coverpoint spread {
+      bins spread_0 = {0};
+      bins spread_between = {[1 : `TRO_DESKEW_MAX - 1]};
+      bins spread_max = {`TRO_DESKEW_MAX};
+    }
+  endgroup
+
+  lock_cg lock_coverage = new();
+
+  function automatic int cover_count(input cover_e point);
+    case (point)
+      CoverLockRise: return lock_rises;
+      CoverLockLost: return lock_losses;
+      CoverDeskewError: return deskew_errors;
+      CoverEncoderLatencyChecked: return encoder_latency_checked;
+      CoverOkFramesAgainstSent: return u_mon.sent_compares;
+      CoverVerdictEscalate: return u_mon.verdicts_escalate;
+      CoverAdapterAbort: return adapter_aborts;
+      CoverLockLossMidBlock: return mid_block_aborts;
+      CoverSlippedBlockVerdicts: return slipped_verdicts;
+      CoverSlippedBlockAgainstModel: return u_mon.kind_seen[KIND_SLIPPED];
+      CoverEscStalledWordHeld: return u_mon.esc_stall_checks;
+      CoverSlippedBlockOk: return slipped_ok;
+      default: return 0;
+    endcase
+  endfunction
+
+  int cover_seen[CoverCount];
+
+  initial foreach (cover_seen[point]) cover_seen[point] = 0;
+
+  always @(negedge clk) begin : cover_sample
+    int count;
+    for (int point = 0; point < CoverCount; point++) begin
+      count = cover_count(cover_e'(point));
+      if (count > cover_seen[point]) begin
+        datapath_loop_coverage.sample(cover_e'(point));
+        if (point == CoverLockRise) lock_coverage.sample(lock_spread);
+      end
+      cover_seen[point] = count;
+    end
+  end
+
+  task automatic check_covers();
+    cover_e point;
+    for (int index = 0; index < CoverCount; index++) begin
+      point = cover_e'(index);
+      if (point == CoverSlippedBlockOk) continue;
+      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
+      else pass_check();
+    end
   endtask
 
   initial begin : main
@@ -1135,18 +1255,7 @@ module tb_datapath_loop;
 
     drain();
     u_mon.final_check();
-    check_cover("lock_rise", lock_rises);
-    check_cover("lock_lost", lock_losses);
-    check_cover("deskew_error", deskew_errors);
-    check_cover("encoder_latency_checked", encoder_latency_checked);
-    check_cover("ok_frames_against_sent", u_mon.sent_compares);
-    check_cover("verdict_escalate", u_mon.verdicts_escalate);
-    check_cover("adapter_abort", adapter_aborts);
-    check_cover("lock_loss_mid_block", mid_block_aborts);
-    check_cover("slipped_block_verdicts", slipped_verdicts);
-    check_cover("slipped_block_against_model", u_mon.kind_seen[KIND_SLIPPED]);
-    check_cover("esc_stalled_word_held", u_mon.esc_stall_checks);
-    $display("cover slipped_block_ok: %0d", slipped_ok);
+    check_covers();
     $display("adapter latency %0d, encoder latency %0d, verdict latency %0d", adapter_latency_max,
              encoder_latency_max, u_mon.latency_max_seen);
     finish_test();
