@@ -57,7 +57,7 @@ help:
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches"
 	@echo "make model     Murphi models (outside CI)"
-	@echo "make coverage  line and branch coverage of every bench and seed, from the Verilator runs of make test"
+	@echo "make coverage  line and branch coverage and covergroup bins of every bench and seed, from the Verilator runs of make test"
 	@echo "make regress   the top bench's random test on the seeds of dv/tb/top_link/regress_seeds (outside CI)"
 	@echo "make formal    formal proofs of the common cells, the flit store and the replay buffer"
 	@echo "make formal-deep  the deeper bounded proofs, outside CI"
@@ -220,7 +220,7 @@ $(BUILD)/formal-deep/%.result: FORCE
 	@scripts/check --key formal:$(call formal_proof,$*):$(call formal_task,$*) --out $@ --timeout $(FORMAL_DEEP_TIMEOUT) -- \
 	  sby -f -d $(BUILD)/formal-deep/$* formal/$(call formal_proof,$*).sby $(call formal_task,$*)
 
-# Line and branch coverage merged from the Verilator runs of make test
+# Line and branch coverage and covergroup bins, from the Verilator runs of make test
 COVERAGE_RESULT := $(BUILD)/coverage/result
 
 coverage: $(VERILATOR_RUN_RESULTS)
