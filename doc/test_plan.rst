@@ -167,59 +167,81 @@ Unit tests
        8 and 9 bit errors, three and two missed markers, gaps inside a block,
        inside a marker and on the marker beat. Random: gap patterns and
        skews on noisy markers.
-     - Skew at 0 and 16, gap on a marker beat, loss of lock mid-block,
-       relock after loss
+     - ``lock_cg``: ``spread_0`` and ``spread_max`` (lock at a skew spread
+       of 0 and 16 beats). ``datapath_loop_cg``: ``lock_loss_mid_block``,
+       ``lock_rise`` (every lock, relocks included). Gap: a gap on a marker
+       beat has no bin, because the lane model makes the gaps and the bench
+       does not record where they fall against the markers.
    * - Hard decoder
      - Directed: zero-syndrome blocks pass unchanged, one error per row,
        double errors, errors at shortened positions, a correction that
        points at a shortened position. Random: noisy blocks against the
        model's hard decoder, with escalation and corrected counts compared.
-     - Each syndrome case in each pass, escalation, corrected count
-       saturation, back-to-back blocks every 8 cycles, abort mid-block
+     - ``hard_decoder_cg``: one ``kind_cp`` bin per case kind (such as
+       ``kind_second_pass``, ``kind_residual_square`` and
+       ``kind_corrected_saturation``), ``verdict_escalate``,
+       ``block_abort``. Gap: back-to-back blocks every 8 cycles has no bin,
+       although the back-to-back test drives that rate.
    * - Encoder
      - Random frames against galois, marker insertion every 1,025 beats,
        ``m_tx_ready`` throttling
-     - Ready low on a marker beat and on a block's last beat
+     - ``ready_low_cg`` (``datapath_loop``): ``ready_low_on_marker``,
+       ``ready_low_on_last_beat``
    * - Soft decoder
      - Bit-exact against the fixed-point model on 2,000 blocks, early stop,
        failure after eight half-iterations, ties in the least reliable
        search and in the metrics, rows without surviving candidates
-     - Stop after each half-iteration 1 to 8, concurrent word missing,
-       saturation of R' and W
+     - ``soft_decoder_cg``: ``stop_after_half_1`` to
+       ``stop_after_half_8``, ``concurrent_word_missing``,
+       ``soft_input_saturated`` (R') and ``extrinsic_saturated`` (W)
    * - Escalation queue
      - Full queue refusal, simultaneous requests for the last entry,
        abandoned copy, oldest-first dispatch
-     - All four entries full, refusal and grant in one cycle
+     - Gap: no bin. The queue runs only in the top bench, which has no
+       covergroup of it yet. The hard decoder's side of a refusal and of a
+       grant in the request's first cycle is ``hard_decoder_cg``
+       ``esc_refuse`` and ``esc_same_cycle_answer``.
    * - Link receive and flit check
      - CRC and residue checks on random frames, bad ``KIND``, window updates,
        NAK rule with and without pending blocks, soft results of current and
        old epochs
-     - NAK held back by a pending block, control flit confirming a gap
+     - ``event_cg`` (``link_rx``): ``nak_held_by_pending``. Gap: a control
+       flit confirming a gap has no bin, because no seed of the bench sends
+       a control flit after a lost one.
    * - Replay buffer
      - ACK, NAK and timeout on one entry, merged records in one cycle,
        generation mismatch, replay on another path, marks across a restart
-     - Every event pair in one cycle, last PSN entry kept for replay
+     - ``replay_buffer_cg``: ``dup_naks`` (two NAK records in one cycle)
+       and ``down_merges`` (records merged with a path down). Gap: the
+       other event pairs in one cycle and the last PSN entry kept for
+       replay have no bin.
    * - Flit store
      - Classification at d = 0, 255, 256, 511, 512 and 1023, duplicate in
        window, nine writers with one group full, cut-through release
-     - Wait of nine cycles, both groups busy, window wrap
+     - ``write_wait_cg``: ``nine``. ``commit_cg``: ``window_wrap`` and the
+       distance bins ``d_0`` to ``d_1023``. Gap: both groups busy has no
+       bin. The bench samples one group held full (``event_cg``
+       ``one_group_full``).
    * - Switch and multipath scheduler
      - Response priority with one request grant in eight, credit stall of
        one VC, weight shares, replay path by state, health figure and round
        robin, no take beyond the registered room
-     - Request starvation limit reached, no usable path
+     - Gap: no bin. Both units run only in the top bench, which has no
+       covergroup of them yet.
    * - Path manager
      - Health figure against the model, hysteresis and hold times, park and
        wake sequences, power timeouts
-     - Every state transition, drain cancel by each cause
+     - Gap: no bin. The unit runs only in the top bench, which has no
+       covergroup of it yet.
    * - Registers
      - Every register's reset value and access, unmapped and unaligned
        addresses, refused writes, write and increment in one cycle,
        clear and set of one interrupt bit in one cycle, PREADY low in the
        first access cycle and high in the second, status read while its
        input changes every cycle
-     - PSLVERR on each cause, counter saturation, wait state, access in
-       the first cycle after reset
+     - ``access_cg`` (``csr``): every ``reason_cp`` bin. ``event_cg``:
+       ``saturation``, ``wait_state``, ``first_cycle_read``,
+       ``first_cycle_write``.
 
 Top-level tests
 ---------------
@@ -544,10 +566,11 @@ Sign-off checks
 ---------------
 
 Coverage must reach 90% of the RTL's lines and branches, with every
-exclusion given a reason, and hit every cover point above. The formal proofs
-show no loss, no duplication and progress within a stated bound for the
-replay buffer and the flit store at 4 entries, and every property is also a
-concurrent assertion run in simulation. Thirty one-line mutants, drawn once
+exclusion given a reason, and hit every covergroup bin that is not listed
+as a gap with its reason. The cover points above that have no bin yet are
+open. The formal proofs show no loss, no duplication and progress within a
+stated bound for the replay buffer and the flit store at 4 entries, and
+every property is also a concurrent assertion run in simulation. Thirty one-line mutants, drawn once
 across the units, must each be caught by a named test, with at most two
 waived for a stated reason.
 
@@ -606,18 +629,32 @@ seed hits every event bin, and the other bins are spread over the seeds.
 Covergroups
 ~~~~~~~~~~~
 
-Verilator writes covergroup bins to its coverage data, which ``make
-coverage`` reads. Its ``get_coverage()`` returns 0 and it ignores
-``binsof``, so no bench reads its own coverage, and every coverpoint names
-its bins. This matters most in the register bench, whose sampled enums are
-int-typed: automatic bins would split the whole int range into 64 bins that
-could never be hit.
+Every bench samples its cover points into covergroups with named bins, and
+``make coverage`` reads the bins from Verilator's coverage data
+(``--coverage-user``) of every seed. Verilator's ``get_coverage()`` returns 0
+and it ignores ``binsof``, so no bench reads its own coverage. Every
+coverpoint names its bins, because automatic bins of an int-typed value
+would split the whole int range into 64 bins that could never be hit.
+
+Where a bench already counted a cover point, the counter stays and the
+covergroup takes a sample in each cycle in which the count rises, read at
+the falling edge. The hard decoder, datapath loop and soft decoder benches
+still fail a run that misses one of their counted points (all but
+``slipped_block_ok``), and the replay buffer bench fails one that misses a
+scenario. The other benches sample their covergroups where the event is
+seen.
+
+``make coverage`` fails a bench whose coverage data has no covergroup bin.
+It also fails a bin that no seed hits, unless ``dv/coverage_gaps`` lists it
+with its reason, and a listed gap that some seed hits. A bin's name is
+``GROUP.COVERPOINT.BIN``, and bins of a module with several instances (the
+two replay buffer agents, for example) are summed.
 
 .. list-table::
    :header-rows: 1
    :widths: 26 44 30
 
-   * - Covergroup
+   * - Covergroup (bench)
      - Bins
      - Not hit, and why
    * - ``access_cg`` (``csr``)
@@ -631,8 +668,98 @@ could never be hit.
        meeting an increment, saturation, bundle timeout with nothing to
        discard, ``irq`` rise and fall, ``s_apb_pready`` low in the first
        cycle of an access phase (14)
-     - none in the bench's own counts (the covergroup's figures are read
-       from the coverage data by ``make coverage``)
+     - none
+   * - ``hard_decoder_cg`` (``hard_decoder``)
+     - Case kind of each verdict (13), verdicts ok and escalated, aborted
+       block, blocks through the adapter (4), escalation grant, refusal,
+       answer in the request's first cycle, copy, copy backpressure, stalled
+       word held, waiting request, copy abort, withdrawal and drop (10),
+       copy abort and drains at restart (6)
+     - none
+   * - ``datapath_loop_cg`` (``datapath_loop``)
+     - Lock rise and loss, deskew error, adapter abort, lock loss in a
+       block (5), encoder latency checked (1), ok frames against the frame
+       sent, escalated verdict, stalled hold word (3), verdicts of slipped
+       blocks, slipped blocks against the model, slipped blocks decoded ok
+       (3)
+     - ``slipped_block_ok``. Every verdict of a block that holds a lane slip
+       has been an escalation on every seed.
+   * - ``lock_cg`` (``datapath_loop``)
+     - Skew spread at each lock: 0, 1 to 15, 16 (3)
+     - none
+   * - ``ready_low_cg`` (``datapath_loop``)
+     - ``m_tx_ready`` low on a marker and on a block's last beat (2)
+     - none
+   * - ``soft_decoder_cg`` (``soft_decoder``)
+     - Stop after half-iteration 0 to 8 and failure after 8 (10), clean,
+       clean with shortened ones and stop-point kinds (3), the seven flags
+       of the fixed-point model (7), noise points (10), output
+       backpressure, both decoders busy, back-to-back loads, a load during
+       the other decoder's unload and decode, reset while decoding, loading
+       and unloading, a load in the first cycle after reset (9)
+     - none
+   * - ``replay_buffer_cg`` (``replay_buffer``)
+     - PSN and generation wraps, duplicate NAK records in one cycle, NAK of
+       an entry replayed here, mark event for an entry replayed elsewhere,
+       a read meeting copies, records merged with path down, flush,
+       timeout, NAK near the timer expiry (10)
+     - none (summed over the full-size and the 4-entry agent)
+   * - ``commit_cg`` (``flit_store``)
+     - Outcome of each kept commit (4), distance from the next release at
+       0, 255, 256, 511, 512 and 1023 (6), a stored flit past the window's
+       wrap (1)
+     - none
+   * - ``write_wait_cg`` (``flit_store``)
+     - Cycles from write request to grant: 0, 1 to 8, 9, more (4)
+     - ``none`` and ``longer``. The store never grants a write in the first
+       cycle of its request and always grants within nine cycles, so a hit of
+       either would be a fault.
+   * - ``event_cg`` (``flit_store``)
+     - Initialization with flits held, timeout with flits queued, one
+       writer group held full (3)
+     - none
+   * - ``event_cg`` (``link_rx``)
+     - Data, control, escalated, lost and back-to-back frames (5), NAK
+       sent, NAK held back by a pending block, soft result, a replay that
+       fills the gap (4)
+     - none (seeds 1 and 2; seed 3 is a listed failure and writes no coverage
+       data)
+   * - ``grant_cg`` (``link_rx``)
+     - Store grant 1 to 8 and 9 cycles after the request (2)
+     - none (seeds 1 and 2)
+   * - ``partner_cg`` and ``layout_cg`` (``partner_loop``)
+     - Replay, NAK, CRC error, corrected bit, decode failure, duplicate,
+       old duplicate, control flit, restart, bundle mismatch,
+       initialization, initialization discard and timeout at either
+       partner (13), one to four paths and a reset of one end alone (6)
+     - ``timeout``. Every loss is followed by a later PSN or a control flit,
+       so no replay timer expires, and the bench fails a run in which one does
+       (except at A after B's lone reset).
+   * - ``fifo_cg`` (``common_fifo``)
+     - Fill empty, partial and full (3), push and pop (4), clear with words
+       held, push in the first cycle after reset (2)
+     - none
+   * - ``arbiter_cg`` (``common_rr_arbiter``)
+     - No, one, several and all requesters (4), grant held without advance,
+       priority wrap, a wait of N - 1 grants (3)
+     - none
+   * - ``ram_sp_cg`` and ``ram_1r1w_cg`` (``common_ram``)
+     - Idle, read and write (3), read after a write of its word, first and
+       last address (3), ports used (4), read meeting the write of its word,
+       first and last address (3)
+     - none
+   * - ``gate_cg`` (``common_clock_gate``)
+     - Gate closed, opened by the enable, by the test enable or by both (4),
+       enable moved late in the low phase (1)
+     - none
+   * - ``step_cg`` (``common_crc32``)
+     - Step widths 8, 32, 72 and 456 (4), from the all-ones value or
+       another state (2)
+     - none
+   * - ``frame_cg`` and ``verdict_cg`` (``common_flit_check``)
+     - Clean, swapped, aborted and restarted frames, back to back or with
+       gaps (6), CRC and kind verdicts and their cross (8)
+     - none
    * - ``mixed_cg`` (``top_link`` seeds 100 and up)
      - Event (6), noise level (4), kind of path down (4), uniform or bursty
        traffic (2), event crossed with traffic kind (12)
@@ -640,9 +767,6 @@ could never be hit.
        in Verilator with these seeds. Each seed hits every event bin. One
        seed draws one noise level and one kind of path down, so those bins
        and the cross need several seeds.
-
-The cover points of the other units are still counted by their benches,
-which fail when one is missed. They are not yet covergroups.
 
 Flit store proof
 ~~~~~~~~~~~~~~~~
