@@ -205,6 +205,8 @@ Flit store
 
 ``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule. ``bundle_usable`` of b is high when b has an enabled path.
 
+``taken_valid`` pulses with ``taken_slot`` in the cycle a link transmit takes a new flit from the multipath scheduler, and the store marks the slot taken in its table one cycle later. A pulse for output b discards only the released slots of b that are not taken. A taken slot is freed by its read, because the link transmit reads every new flit it has taken. The multipath scheduler hands out nothing for b in the cycle of b's pulse input, so every take for b is marked before the table's pulse, which comes at least one cycle after the input. The store also holds its release to the switch from the input cycle to the table's pulse. The switch drops its queues in the input cycle, so a release in between would leave a slot queued that the table then frees.
+
 Soft decoding
 ~~~~~~~~~~~~~
 

@@ -98,6 +98,8 @@ module tro_flit_store_props #(
       .s_rd_grant        (s_rd_grant),
       .s_rd_valid        (s_rd_valid),
       .s_rd_data         (),
+      .taken_valid       (1'b0),
+      .taken_slot        ({`TRO_SLOT_ID_W{1'b0}}),
       .m_rel_valid       (m_rel_valid),
       .m_rel_ready       (release_ready),
       .m_rel             (m_rel),

@@ -27,6 +27,8 @@ module tro_flit_store_chk #(
     input logic [PATHS*9-1:0] s_rd_slot,
     input logic [  PATHS-1:0] s_rd_grant,
     input logic [  PATHS-1:0] s_rd_valid,
+    input logic               taken_valid,
+    input logic [        8:0] taken_slot,
     input logic               m_rel_valid,
     input logic               m_rel_ready,
     input logic [       17:0] m_rel,
@@ -79,6 +81,7 @@ module tro_flit_store_chk #(
   localparam logic [2:0] SlotReleased = 3'd3;
   localparam logic [2:0] SlotReading = 3'd4;
   localparam logic [2:0] SlotDiscarded = 3'd5;
+  localparam logic [2:0] SlotTaken = 3'd6;
 
   // Writer handshakes
   a_wr_grant_one :
@@ -168,12 +171,22 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && m_rel_valid |-> state_reg[m_rel[8:0]*3+:3] == SlotReleased)
   else $error("tro_flit_store: release of slot %0d that is not in the released state", m_rel[8:0]);
 
-  // Reads only of released slots, writes only into free candidates
+  // A link transmit takes only released slots
+  a_taken_released :
+  assert property (@(posedge clk) rst_n && taken_valid |-> state_reg[taken_slot*3+:3] == SlotReleased)
+  else $error("tro_flit_store: slot %0d taken while not released", $sampled(taken_slot));
+
+  // Reads only of released or taken slots, writes only into free candidates
   for (genvar group = 0; group < 2; group++) begin : g_owner
     a_read_owned :
     assert property (@(posedge clk) rst_n && read_go[group] |->
-        state_reg[read_slot[group*9+:9]*3+:3] == SlotReleased)
-    else $error("tro_flit_store: read of slot %0d that was not released", read_slot[group*9+:9]);
+        state_reg[read_slot[group*9+:9]*3+:3] inside {SlotReleased, SlotTaken})
+    else
+      $error(
+          "tro_flit_store: read of slot %0d that was not released (state %0d)",
+          $sampled(read_slot[group*9+:9]),
+          $sampled(state_reg[read_slot[group*9+:9]*3+:3])
+      );
 
     a_candidate_free :
     assert property (@(posedge clk) rst_n && candidate_valid_reg[group] |->
@@ -248,8 +261,8 @@ module tro_flit_store_chk #(
       outstanding_sum += int'(outstanding_reg[stream*10+:10]);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!credit_reg[slot] && (state_reg[slot*3+:3] inside {SlotReleased, SlotReading,
-                                                              SlotDiscarded})) begin
+      if (!credit_reg[slot] && (state_reg[slot*3+:3] inside {SlotReleased, SlotTaken,
+                                                              SlotReading, SlotDiscarded})) begin
         orphans++;
       end
     end
@@ -680,6 +693,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .s_rd_slot          (s_rd_slot),
     .s_rd_grant         (s_rd_grant),
     .s_rd_valid         (s_rd_valid),
+    .taken_valid        (taken_valid),
+    .taken_slot         (taken_slot),
     .m_rel_valid        (m_rel_valid),
     .m_rel_ready        (m_rel_ready),
     .m_rel              (m_rel),

@@ -4,8 +4,9 @@
 // windows per input bundle and VC, credits and the in-order release to the
 // switch. Writers and readers stream six words through a group, and each
 // group starts at most one transfer a cycle, a write before a read. A slot
-// moves from free through written, held in its window, released and read back
-// to free, and every move is made in one per-slot state table in flops.
+// moves from free through written, held in its window, released, taken by a
+// link transmit and read back to free, and every move is made in one per-slot
+// state table in flops.
 module tro_flit_store #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES,
@@ -42,6 +43,10 @@ module tro_flit_store #(
     output wire [               PATHS-1:0] s_rd_grant,
     output wire [               PATHS-1:0] s_rd_valid,
     output wire [   PATHS*`TRO_BEAT_W-1:0] s_rd_data,
+
+    // Slot of a new flit that a link transmit took this cycle
+    input wire                      taken_valid,
+    input wire [`TRO_SLOT_ID_W-1:0] taken_slot,
 
     // In-order release to the switch
     output wire                      m_rel_valid,
@@ -90,6 +95,7 @@ module tro_flit_store #(
   localparam [STATE_W-1:0] SLOT_RELEASED = 3'd3;
   localparam [STATE_W-1:0] SLOT_READING = 3'd4;
   localparam [STATE_W-1:0] SLOT_DISCARDED = 3'd5;
+  localparam [STATE_W-1:0] SLOT_TAKEN = 3'd6;
 
   // Slot table
   reg [SLOTS*STATE_W-1:0] state_reg;
@@ -300,6 +306,13 @@ module tro_flit_store #(
   end
 
   wire pulse_go_next = ((|pending_init_next) || (|pending_flush_next)) && !commit_go && !(|read_go);
+
+  // The switch drops its queues for the bundle in the cycle of the pulse
+  // input, and the slot table discards the bundle's released slots a cycle or
+  // two later. No release may reach the switch in between, or the switch
+  // would queue a slot that the table then frees, so we hold the release
+  // from the input pulse to the table's pulse.
+  wire release_hold = (|pending_init_next) || (|pending_flush_next) || pulse_go;
 
   // The credit unit takes the initialization from flops of its own, one per
   // bundle, because pulse_go and pulse_bundle also drive every slot of the
@@ -546,7 +559,7 @@ module tro_flit_store #(
       .init_bundle           (pulse_bundle),
       .drop_valid            (pulse_go),
       .drop_bundle           (pulse_bundle),
-      .hold                  (pulse_go),
+      .hold                  (release_hold),
       .m_rel_valid           (m_rel_valid),
       .m_rel_ready           (m_rel_ready),
       .m_rel                 (m_rel),
@@ -618,6 +631,22 @@ module tro_flit_store #(
     end
   endgenerate
 
+  // Slots of new flits taken by a link transmit. The slot table marks them a
+  // cycle late, which is still ahead of any pulse for their output, because
+  // the multipath scheduler hands out nothing for a bundle in its pulse cycle.
+  reg taken_valid_reg;
+  reg [SLOT_W-1:0] taken_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_valid_reg <= 1'b0;
+      taken_slot_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      taken_valid_reg <= taken_valid;
+      taken_slot_reg  <= taken_slot;
+    end
+  end
+
   // Slot table updates
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -654,9 +683,15 @@ module tro_flit_store #(
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
         end
 
+        if (taken_valid_reg && (taken_slot_reg == slot_index[SLOT_W-1:0]) &&
+            (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED)) begin
+          state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_TAKEN;
+        end
+
         for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
           if (read_started[group_index] &&
-              (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
+              ((state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) ||
+               (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_TAKEN)) &&
               (read_start_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
             state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_READING;
           end
@@ -680,7 +715,9 @@ module tro_flit_store #(
             out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= pulse_bundle;
             init_kind_reg[slot_index] <= 1'b1;
           end
+          // A taken slot is left to its read, which frees it
           if ((state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) &&
+              !(taken_valid_reg && (taken_slot_reg == slot_index[SLOT_W-1:0])) &&
               (out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] == pulse_bundle)) begin
             state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_DISCARDED;
             init_kind_reg[slot_index] <= pulse_init;
@@ -726,7 +763,8 @@ module tro_flit_store #(
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       state = state_reg[slot_index*STATE_W+:STATE_W];
       orphan_bits[slot_index] = !credit_reg[slot_index] &&
-          ((state == SLOT_RELEASED) || (state == SLOT_READING) || (state == SLOT_DISCARDED));
+          ((state == SLOT_RELEASED) || (state == SLOT_TAKEN) || (state == SLOT_READING) ||
+           (state == SLOT_DISCARDED));
     end
   end
 

@@ -608,6 +608,9 @@ module tro_top #(
       .stat_discard    (soft_idle_discard)
   );
 
+  // New flits taken by a link transmit
+  wire desc_taken = |(desc_valid & desc_ready);
+
   tro_flit_store #(
       .PATHS  (PATHS),
       .BUNDLES(BUNDLES),
@@ -638,6 +641,8 @@ module tro_top #(
       .s_rd_grant        (rd_grant),
       .s_rd_valid        (rd_valid),
       .s_rd_data         (rd_data),
+      .taken_valid       (desc_taken),
+      .taken_slot        (desc[`TRO_DESC_SLOT]),
       .m_rel_valid       (rel_valid),
       .m_rel_ready       (rel_ready),
       .m_rel             (rel),

@@ -53,6 +53,8 @@ module tb_flit_store;
   logic [Paths-1:0] s_rd_grant;
   logic [Paths-1:0] s_rd_valid;
   logic [Paths*512-1:0] s_rd_data;
+  logic taken_valid = 1'b0;
+  logic [8:0] taken_slot = '0;
   logic m_rel_valid;
   logic m_rel_ready = 1'b1;
   logic [17:0] m_rel;
@@ -87,6 +89,8 @@ module tb_flit_store;
       .s_rd_grant        (s_rd_grant),
       .s_rd_valid        (s_rd_valid),
       .s_rd_data         (s_rd_data),
+      .taken_valid       (taken_valid),
+      .taken_slot        (taken_slot),
       .m_rel_valid       (m_rel_valid),
       .m_rel_ready       (m_rel_ready),
       .m_rel             (m_rel),
@@ -654,9 +658,18 @@ module tb_flit_store;
   endtask
 
   // Initialization of one bundle with flits held in its windows and flits
-  // released to it but not read
-  task automatic init_bundle(input int bundle);
+  // released to it but not read. Up to `taken` of the released flits are taken
+  // by a reader first, the last in the cycle before the pulse, and are read
+  // only after it, so the store must leave their slots to the read.
+  task automatic init_bundle(input int bundle, input int taken = 0);
     int held = 0;
+    read_t taken_entries[$];
+    for (int index = parked.size() - 1; index >= 0 && taken_entries.size() < taken; index--) begin
+      if (parked[index].out == bundle) begin
+        taken_entries.push_back(parked[index]);
+        parked.delete(index);
+      end
+    end
     for (int vc = 0; vc < 2; vc++) begin
       int stream = bundle * 2 + vc;
       for (int bsn = 0; bsn < 1024; bsn++) begin
@@ -679,11 +692,22 @@ module tb_flit_store;
       end
     end
     expect_init[bundle] += held;
-    @(negedge clk);
+    check(taken_entries.size() == taken, $sformatf("init: %0d of %0d released flits to take",
+                                                   taken_entries.size(), taken));
+    foreach (taken_entries[index]) begin
+      @(negedge clk);
+      taken_valid = 1'b1;
+      taken_slot  = 9'(taken_entries[index].slot);
+      @(negedge clk);
+      taken_valid = 1'b0;
+    end
+    if (taken_entries.size() == 0) @(negedge clk);
     bundle_init[bundle] = 1'b1;
     @(negedge clk);
     bundle_init[bundle] = 1'b0;
-    $display("flit_store: bundle %0d initialized with %0d flits held", bundle, held);
+    foreach (taken_entries[index]) reader_queue[index % Paths].push_back(taken_entries[index]);
+    $display("flit_store: bundle %0d initialized with %0d flits held and %0d taken", bundle, held,
+             taken_entries.size());
   endtask
 
   task automatic flush_bundle(input int bundle);
@@ -821,7 +845,7 @@ module tb_flit_store;
     send_new(3, 0);
     drain_writers();
     repeat (50) @(negedge clk);
-    init_bundle(1);
+    init_bundle(1, 3);
     park_out = '0;
     unpark();
     repeat (10) @(negedge clk);
