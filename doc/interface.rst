@@ -1229,13 +1229,15 @@ every open PSN entry of the bundle's paths, without replaying them, and
 receive window then moves past the closed PSNs, as it does after a replay on
 another path. The PSN numbering goes on, so no restart exchange is needed.
 
-A flit for the bundle that a link transmit has already taken is counted with
-the replay data entries of its path, not with the flits in the store. Its
-store slot is freed only by the read that the link transmit still makes, as
-for any other flit, so a slot that the initialization frees is never read
-afterwards. For example, a flit taken by path 1 two cycles before the
-initialization, whose read is granted three cycles after it, is read from a
-slot that still holds it and is counted once, with the data entries.
+A flit for the bundle that a link transmit has already taken, and that has
+not started on the line, is not sent. It is counted with the replay data
+entries of its path, not with the flits in the store. Its store slot is
+freed only by the read that the link transmit still makes, as for any other
+flit, so a slot that the initialization frees is never read afterwards. For
+example, a flit taken by path 1 two cycles before the initialization, whose
+read is granted three cycles after it, is read from a slot that still holds
+it, is not sent and is counted once, with the data entries. A data flit
+whose first beat has started goes out whole.
 
 A partner that is really reset again keeps requesting until it is answered,
 so the guard only delays a genuine second initialization. An ``INIT`` that

@@ -177,6 +177,8 @@ Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
+``flush`` is the path's ``path_flush``. In that cycle link transmit takes nothing, and it drops every flit it holds except a data frame that has started, or starts in that cycle. A dropped flit is not sent. Its store read still runs to the end, with the words discarded and still copied into the replay RAM, because the store frees the slot of a taken flit only when it has been read. A replay read already requested runs to its grant and its words are discarded, and a queued one is dropped. New flits are taken again once these reads have ended.
+
 The replay buffer owns the path's data RAM. Copies are written in the cycle they arrive. A read for any path (``s_rd_*``) is granted with a one-cycle pulse, one at a time, and its six beats are returned in order in cycles in which no copy writes.
 
 ``m_entry_ack_*`` and ``m_entry_mark_*`` carry the ACK and the replay mark of a PSN entry whose data entry belongs to another path, one each a cycle, to the path named in the reference. The owner frees an entry on an ACK event, and marks it on a mark event, only when the generation matches and, for a mark, when the entry is not already marked. An entry that is being read goes to no new flit until the read ends.

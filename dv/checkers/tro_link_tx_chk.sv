@@ -5,6 +5,7 @@ module tro_link_tx_chk (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         restart,
+    input logic                         flush,
     input logic                         tx_enable,
     input logic                         s_desc_valid,
     input logic                         s_desc_ready,
@@ -40,7 +41,8 @@ module tro_link_tx_chk (
     input logic                         store_fill,
     input logic                         replay_fill,
     input logic [                  1:0] store_owner,
-    input logic [                  1:0] replay_owner
+    input logic [                  1:0] replay_owner,
+    input logic                         data_start
 );
 
   localparam int WORDS = `TRO_STORE_BEATS;
@@ -102,6 +104,7 @@ module tro_link_tx_chk (
   logic last_credit_vc;
   logic credit_seen;
   logic [`TRO_HDR_W-1:0] first_header;
+  logic first_owed;
   logic [`TRO_FRAME_BITS-1:0] whole;
   always_ff @(posedge clk) begin
     crc_bad <= 1'b0;
@@ -111,7 +114,10 @@ module tro_link_tx_chk (
     if (!sending) begin
       psn_queue.delete();
       credit_seen <= 1'b0;
+      first_owed <= 1'b0;
     end else begin
+      if (data_start) first_owed <= 1'b1;
+      else if (frame_first) first_owed <= 1'b0;
       if (frame_first) begin
         first_header = m_frame_data[`TRO_HDR_W-1:0];
         if (first_header[`TRO_HDR_KIND] == `TRO_KIND_DATA) begin
@@ -128,6 +134,14 @@ module tro_link_tx_chk (
       if (m_sent_valid) begin
         psn_queue.push_back(next_psn);
         psn_overflow <= psn_queue.size() > PSN_QUEUE_MAX;
+      end
+
+      // A flush drops every flit not yet on the line. The PSN of a data frame
+      // that has started stays until its first beat is taken.
+      if (flush) begin
+        while (psn_queue.size() > ((data_start || (first_owed && !frame_first)) ? 1 : 0)) begin
+          void'(psn_queue.pop_back());
+        end
       end
     end
 
@@ -290,6 +304,27 @@ module tro_link_tx_chk (
   a_psn_order :
   assert property (@(posedge clk) rst_n |-> !psn_bad);
 
+  // Nothing taken before a flush goes on the line after it, apart from the
+  // data frame that had started by the flush cycle
+  logic flush_seen;
+  logic dropped_held;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_seen   <= 1'b0;
+      dropped_held <= 1'b0;
+    end else begin
+      flush_seen <= flush;
+      if (take_new || take_replay) dropped_held <= 1'b0;
+      else if (flush_seen) dropped_held <= 1'b1;
+    end
+  end
+
+  a_flush_drops :
+  assert property (@(posedge clk) sending && dropped_held |-> !stat_flit_tx);
+
+  a_flush_no_take :
+  assert property (@(posedge clk) active && flush |-> !take_new && !take_replay);
+
   a_credit_alternates :
   assert property (@(posedge clk) rst_n |-> !credit_bad);
 
@@ -299,6 +334,7 @@ bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .restart       (restart),
+    .flush         (flush),
     .tx_enable     (tx_enable),
     .s_desc_valid  (s_desc_valid),
     .s_desc_ready  (s_desc_ready),
@@ -334,5 +370,6 @@ bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
     .store_fill    (st_write),
     .replay_fill   (rb_write),
     .store_owner   (st_owner_reg),
-    .replay_owner  (rb_owner_reg)
+    .replay_owner  (rb_owner_reg),
+    .data_start    (start_data)
 );

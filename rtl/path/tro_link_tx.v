@@ -12,6 +12,7 @@ module tro_link_tx (
     input wire clk,
     input wire rst_n,
     input wire restart,
+    input wire flush,
 
     // Configuration and path state
     input wire [`TRO_BUNDLE_ID_W-1:0] cfg_bundle,
@@ -155,13 +156,18 @@ module tro_link_tx (
   reg rb_active_reg;
   reg rb_orphan_reg;
 
-  // A read left over from before a restart must end before its buffer is
-  // used again
+  // A flush drops every flit held here except a data frame already on the
+  // line. The data frame that starts in the flush cycle counts as on the line.
+  wire keep_frame;
+  wire [BUF_W-1:0] keep_buf;
+
+  // A read left over from before a restart or a flush must end before its
+  // buffer is used again
   wire rb_busy = rb_req_reg || rb_active_reg;
   wire orphan_pending = (st_queue_valid_reg && st_queue_orphan_reg) ||
       (st_req_reg && st_req_orphan_reg) || (st_pend_reg && st_pend_orphan_reg) ||
       (st_active_reg && st_orphan_reg) || (rb_busy && rb_orphan_reg);
-  wire take_allowed = run && !occupied_reg[take_ptr_reg] && !orphan_pending;
+  wire take_allowed = run && !flush && !occupied_reg[take_ptr_reg] && !orphan_pending;
 
   assign s_replay_ready = take_allowed && !rb_queue_valid_reg;
   assign s_desc_ready   = take_allowed && !st_queue_valid_reg && !s_replay_valid;
@@ -200,6 +206,13 @@ module tro_link_tx (
 
   localparam [IDX_W-1:0] OVERLAP_WORD = WORDS - 3;
 
+  // Store reads of dropped flits still run, as orphans, because the store
+  // frees the slot of a taken flit only when it has been read
+  wire drop_queue = flush && !(keep_frame && (st_queue_owner_reg == keep_buf));
+  wire drop_req = flush && !(keep_frame && (st_req_owner_reg == keep_buf));
+  wire drop_pend = flush && !(keep_frame && (st_pend_owner_reg == keep_buf));
+  wire drop_active = flush && !(keep_frame && (st_owner_reg == keep_buf));
+
   wire st_word = st_active_reg && m_rd_valid;
   wire st_last = st_word && (st_word_reg == LAST_WORD);
   wire st_write = st_word && !st_orphan_reg;
@@ -226,11 +239,11 @@ module tro_link_tx (
       // Active read
       if (st_pend_active) begin
         st_active_reg <= 1'b1;
-        st_orphan_reg <= st_pend_orphan_reg || stop;
+        st_orphan_reg <= st_pend_orphan_reg || stop || drop_pend;
         st_word_reg   <= {IDX_W{1'b0}};
       end else if (st_grant_active) begin
         st_active_reg <= 1'b1;
-        st_orphan_reg <= st_req_orphan_reg || stop;
+        st_orphan_reg <= st_req_orphan_reg || stop || drop_req;
         st_word_reg   <= {IDX_W{1'b0}};
       end else begin
         if (st_last) begin
@@ -239,7 +252,7 @@ module tro_link_tx (
         if (st_word) begin
           st_word_reg <= st_word_reg + 1'b1;
         end
-        if (stop) begin
+        if (stop || drop_active) begin
           st_orphan_reg <= 1'b1;
         end
       end
@@ -247,12 +260,12 @@ module tro_link_tx (
       // Granted read waiting for the active one
       if (st_grant && !st_grant_active) begin
         st_pend_reg <= 1'b1;
-        st_pend_orphan_reg <= st_req_orphan_reg || stop;
+        st_pend_orphan_reg <= st_req_orphan_reg || stop || drop_req;
       end else begin
         if (st_pend_active) begin
           st_pend_reg <= 1'b0;
         end
-        if (stop) begin
+        if (stop || drop_pend) begin
           st_pend_orphan_reg <= 1'b1;
         end
       end
@@ -260,12 +273,12 @@ module tro_link_tx (
       // Request
       if (st_load) begin
         st_req_reg <= 1'b1;
-        st_req_orphan_reg <= st_queue_valid_reg && (st_queue_orphan_reg || stop);
+        st_req_orphan_reg <= st_queue_valid_reg && (st_queue_orphan_reg || stop || drop_queue);
       end else begin
         if (st_grant) begin
           st_req_reg <= 1'b0;
         end
-        if (stop) begin
+        if (stop || drop_req) begin
           st_req_orphan_reg <= 1'b1;
         end
       end
@@ -278,7 +291,7 @@ module tro_link_tx (
       end
       if (take_new) begin
         st_queue_orphan_reg <= 1'b0;
-      end else if (stop) begin
+      end else if (stop || drop_queue) begin
         st_queue_orphan_reg <= 1'b1;
       end
     end
@@ -351,7 +364,11 @@ module tro_link_tx (
 
   wire rb_word = rb_active_reg && m_rbus_valid;
   wire rb_last = rb_word && (rb_word_reg == LAST_WORD);
-  wire rb_load = (!rb_busy || rb_last) && ((rb_queue_valid_reg && !stop) || take_replay);
+  wire rb_load = (!rb_busy || rb_last) && ((rb_queue_valid_reg && !stop && !flush) || take_replay);
+
+  // A replay frame starts only with all its words in, so no replay read
+  // belongs to the frame a flush keeps
+  wire rb_drop = stop || flush;
   wire rb_write = rb_word && !rb_orphan_reg;
 
   always @(posedge clk) begin
@@ -375,7 +392,7 @@ module tro_link_tx (
         end
       end
 
-      if (stop) begin
+      if (rb_drop) begin
         rb_orphan_reg <= 1'b1;
       end
 
@@ -384,7 +401,7 @@ module tro_link_tx (
         rb_orphan_reg <= 1'b0;
       end
 
-      if (stop) begin
+      if (rb_drop) begin
         rb_queue_valid_reg <= 1'b0;
       end else if (rb_load && rb_queue_valid_reg) begin
         rb_queue_valid_reg <= take_replay;
@@ -490,6 +507,9 @@ module tro_link_tx (
 
   wire frame_start = run && out_free && !frame_active_reg;
   wire start_data = frame_start && head_ready;
+
+  assign keep_frame = (frame_active_reg && frame_data_reg) || start_data;
+  assign keep_buf   = frame_active_reg ? frame_buf_reg : send_ptr_reg;
 
   // A control flit names the PSN of a flit still waiting, because that flit
   // goes out next and the partner must not read its PSN as lost
@@ -697,16 +717,21 @@ module tro_link_tx (
     end else begin
       stat_flit_reg <= start_data;
 
-      // Buffers
+      // Buffers. No flit is taken in a flush cycle, and the takes after it
+      // follow the frame that the flush keeps.
       for (slot = 0; slot < BUFFERS; slot = slot + 1) begin
         if (take && (take_ptr_reg == slot[BUF_W-1:0])) begin
           occupied_reg[slot] <= 1'b1;
           buf_new_reg[slot]  <= take_new;
         end else if (buffer_done && (frame_buf_reg == slot[BUF_W-1:0])) begin
           occupied_reg[slot] <= 1'b0;
+        end else if (flush && !(keep_frame && (keep_buf == slot[BUF_W-1:0]))) begin
+          occupied_reg[slot] <= 1'b0;
         end
       end
-      if (take) begin
+      if (flush) begin
+        take_ptr_reg <= start_data ? send_ptr_next : send_ptr_reg;
+      end else if (take) begin
         take_ptr_reg <= take_ptr_next;
       end
 

@@ -318,6 +318,7 @@ module tro_path #(
       .clk           (clk),
       .rst_n         (rst_n),
       .restart       (path_restart),
+      .flush         (path_flush),
       .cfg_bundle    (cfg_bundle),
       .cfg_position  (cfg_position),
       .tx_enable     (tx_enable),
