@@ -313,8 +313,18 @@ blocks, which fail the CRC.
        flits then run past the old BSNs under the delivery scoreboard.
    * - 81
      - ``closure_soft_init_window``
-     - The same with the partner asking for a new initialization on running
-       paths as the trigger.
+     - The partner asks for a new initialization on running paths. An
+       ``INIT`` that arrives while a block of the bundle is pending is
+       ignored, so the initialization itself can never fall between a soft
+       slot grant and its commit. The test lands the ``INIT``'s arrival
+       there instead. Path 1's line is ready 998 cycles in 1,000, so its
+       blocks drift against path 0's, and each attempt waits until they
+       arrive one cycle after where a grant falls. The flit must be kept,
+       bundle 0 must stop only after the commit, ``INIT_DISCARD`` must grow,
+       and new flits then run past the old BSNs under the delivery
+       scoreboard. The flit store checker sees that the reads of slots that
+       link transmit took before the initialization are of slots still
+       held.
    * - 82
      - ``closure_silence_into_block``
      - ``SILENCE_LIMIT`` 300 at both ends. The line into path 0 is muted
@@ -459,7 +469,7 @@ a cover for the case.
    * - DR-7
      - ``top_reset``, one end reset alone
      - protocol model (messages)
-     - runs in ``top_link`` seed 10; seed 81 lands an initialization between a soft slot grant and its commit
+     - runs in ``top_link`` seed 10; seed 81 lands an ``INIT`` between a soft slot grant and its commit
    * - DR-8
      - Registers: bundle change refused while up, and ``top_errors`` with a
        mismatched position
@@ -476,7 +486,7 @@ a cover for the case.
    * - DR-11
      - ``top_throughput`` with soft results under full line load
      -
-     - partly: soft results reach the store in ``top_link`` seeds 20 to 27, at the line rate of one bundle; seeds 80 and 81 stop the bundle between a soft slot grant and its commit
+     - partly: soft results reach the store in ``top_link`` seeds 20 to 27, at the line rate of one bundle; seed 80 stops the bundle between a soft slot grant and its commit, and seed 81 lands an ``INIT`` there
    * - DR-12
      - Flit store: nine writers with one group full
      -

@@ -1,4 +1,4 @@
-// Soft flit check commits seen against the bundle state since the slot grant
+// Soft flit check commits and INIT arrivals, seen against the bundle state
 
 `include "tro_defs.vh"
 
@@ -12,6 +12,14 @@ package tro_soft_commit_pkg;
   longint stop_cycles[$];
   int stop_bundles[$];
   int violations = 0;
+
+  // INIT words seen by the bundle control, with the pending state of the bundle
+  longint init_cycles[$];
+  int init_bundles[$];
+  bit init_pending[$];
+
+  // Last cycle in which each path's link receive handed over a link-state word
+  longint ls_last[`TRO_PATHS];
 endpackage
 
 module tro_soft_commit_mon #(
@@ -82,4 +90,57 @@ bind tro_soft_rx tro_soft_commit_mon u_soft_commit_mon (
     .m_commit_keep (m_commit_keep),
     .m_commit_desc (m_commit_desc),
     .m_commit_done (m_commit_done)
+);
+
+// INIT words as the bundle control sees them, one entry per bundle and cycle
+module tro_init_seen_mon #(
+    parameter int PATHS   = `TRO_PATHS,
+    parameter int BUNDLES = `TRO_BUNDLES
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input logic [                 PATHS-1:0] pending,
+    input logic [                 PATHS-1:0] ls_valid,
+    input logic [                 PATHS-1:0] word_init
+);
+  import tro_soft_commit_pkg::*;
+
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    bit seen;
+    bit held;
+    cycle++;
+    if (rst_n) begin
+      for (int p = 0; p < PATHS; p++) if (ls_valid[p]) ls_last[p] = cycle;
+      for (int b = 0; b < BUNDLES; b++) begin
+        seen = 1'b0;
+        held = 1'b0;
+        for (int p = 0; p < PATHS; p++) begin
+          if (int'(cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]) == b) begin
+            seen = seen || (ls_valid[p] && word_init[p]);
+            held = held || pending[p];
+          end
+        end
+        if (seen) begin
+          init_cycles.push_back(cycle);
+          init_bundles.push_back(b);
+          init_pending.push_back(held);
+        end
+      end
+    end
+  end
+endmodule
+
+bind tro_pm_bundle tro_init_seen_mon #(
+    .PATHS  (PATHS),
+    .BUNDLES(BUNDLES)
+) u_init_seen_mon (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_path_bundle(cfg_path_bundle),
+    .pending        (pending),
+    .ls_valid       (ls_valid),
+    .word_init      (word_init)
 );

@@ -22,6 +22,17 @@ localparam int CLOSURE_SHORT_TIMEOUT = 16;
 localparam int CLOSURE_WINDOW_ATTEMPTS = 6;
 localparam int CLOSURE_EVENT_LIMIT = 3000;
 
+// INIT in the soft commit window. Blocks follow every 8 cycles on both paths,
+// and the soft flit check's grants keep their phase to path 0's blocks. The
+// line into the block on path 1 is sometimes not ready, so path 1's blocks
+// drift against path 0's, and an attempt waits until they arrive one cycle
+// after where a grant falls.
+localparam int CLOSURE_PATH1_READY = 998;
+localparam int CLOSURE_INIT_ATTEMPTS = 6;
+localparam int CLOSURE_BLOCK_CYCLES = 8;
+localparam int CLOSURE_PHASE_WAIT = 12000;
+localparam int CLOSURE_AIM_STEP = 2;
+
 // Receive silence
 localparam int CLOSURE_SILENCE = 300;
 localparam int CLOSURE_SILENCE_SLACK = 150;
@@ -80,7 +91,7 @@ endfunction
 task automatic closure_test(input int index);
   case (index)
     0: closure_soft_window(1'b1);
-    1: closure_soft_window(1'b0);
+    1: closure_soft_init_window();
     2: closure_silence(1'b1);
     3: closure_silence(1'b0);
     4: closure_link_state_gap(CLOSURE_GAP_STEPS, 0);
@@ -329,6 +340,178 @@ task automatic closure_soft_window(input bit by_timeout);
   end
   check(hit, $sformatf("no attempt stopped the bundle between a soft slot grant and its commit"));
   drain($sformatf("soft %s window", kind), drained);
+endtask
+
+// Waits for the first INIT of bundle 0 after `earlier` entries and returns its
+// cycle and whether a block of the bundle was pending then
+task automatic closure_wait_init(input int earlier, output longint at, output bit pending,
+                                 output bit seen);
+  int waited;
+  int index;
+  waited = 0;
+  index = earlier;
+  seen = 1'b0;
+  while (!seen && waited < CLOSURE_EVENT_LIMIT) begin
+    while (index < tro_soft_commit_pkg::init_cycles.size() && !seen) begin
+      if (tro_soft_commit_pkg::init_bundles[index] == 0) begin
+        seen = 1'b1;
+        at = tro_soft_commit_pkg::init_cycles[index];
+        pending = tro_soft_commit_pkg::init_pending[index];
+      end
+      index++;
+    end
+    if (!seen) begin
+      @(posedge clk);
+      waited++;
+    end
+  end
+  check(seen, "no INIT of bundle 0 reached the block after the trigger");
+endtask
+
+// 1b. INIT in the soft commit window. The block ignores an INIT while a block
+// of the bundle is pending, and a soft-decoded flit is pending from before its
+// slot grant to after its commit, so the initialization itself cannot fall
+// between the two. We aim the INIT's arrival at the cycle after the grant
+// instead: the flit must be kept, the bundle initialized only after the
+// commit, and nothing stale or out of order delivered afterwards.
+task automatic closure_soft_init_window();
+  bit up;
+  bit drained;
+  bit seen;
+  bit pending;
+  bit hit;
+  longint damaged_at;
+  longint trigger_at;
+  longint init_at;
+  longint stop_at;
+  longint grant_at;
+  longint commit_at;
+  int grant_offset;
+  int commit_offset;
+  int init_delay;
+  int grant_phase;
+  int wanted_phase;
+  int waited;
+  int aim;
+  int commits;
+  int stops;
+  int inits;
+  int losses;
+  int attempt;
+  int target;
+  logic [31:0] discards_before;
+  logic [31:0] discards;
+  watchdog_limit = 200000;
+  closure_two_paths(0, up);
+  if (!up) return;
+  ready_up[1] = CLOSURE_PATH1_READY;
+  line_serial++;
+  soft_load(0, SOFT_SQUARE);
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+
+  // Where the soft flit check grants and commits, counted from the damage
+  losses = `PARTNER(0).losses_done.size();
+  commits = tro_soft_commit_pkg::commit_cycles.size();
+  `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+  closure_wait_damage(losses, damaged_at, seen);
+  if (!seen) return;
+  closure_wait_commit(commits, seen);
+  if (!seen) return;
+  grant_at = tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1];
+  grant_offset = int'(grant_at - damaged_at);
+  commit_offset = int'(tro_soft_commit_pkg::commit_cycles[commits] - damaged_at);
+  grant_phase = int'(((grant_at - tro_soft_commit_pkg::ls_last[0]) % CLOSURE_BLOCK_CYCLES +
+                      CLOSURE_BLOCK_CYCLES) % CLOSURE_BLOCK_CYCLES);
+  wanted_phase = (grant_phase + 1) % CLOSURE_BLOCK_CYCLES;
+  $display("tb_top_link: soft flit granted %0d and committed %0d cycles after its damage, %0d after a block of path 0",
+           grant_offset, commit_offset, grant_phase);
+  check(commit_offset - grant_offset >= 2, $sformatf(
+        "soft commit %0d cycles after its slot grant leaves no cycle between them",
+        commit_offset - grant_offset));
+  run_cycles(500);
+
+  // How long the partner's INIT takes to reach the block
+  u_scoreboard.allow_initialization_loss();
+  inits = tro_soft_commit_pkg::init_cycles.size();
+  closure_trigger(1'b0, trigger_at);
+  closure_wait_init(inits, init_at, pending, seen);
+  if (!seen) return;
+  init_delay = int'(init_at - trigger_at);
+  $display("tb_top_link: the INIT reaches the block %0d cycles after its trigger", init_delay);
+  closure_recover(1'b0, "after the calibration", up);
+  if (!up) return;
+  run_cycles(1000);
+
+  // Attempts that aim the INIT at the cycle after the grant. The INIT rides on
+  // the next block the partner builds after the trigger, so its arrival moves
+  // in steps of a block, and a miss moves the aim by part of a block.
+  hit = 1'b0;
+  aim = 0;
+  for (attempt = 0; attempt < CLOSURE_INIT_ATTEMPTS && !hit; attempt++) begin
+    waited = 0;
+    while (int'(((tro_soft_commit_pkg::ls_last[1] - tro_soft_commit_pkg::ls_last[0]) %
+                 CLOSURE_BLOCK_CYCLES + CLOSURE_BLOCK_CYCLES) % CLOSURE_BLOCK_CYCLES) !=
+           wanted_phase && waited < CLOSURE_PHASE_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("tb_top_link: attempt %0d: waited %0d cycles for path 1 to arrive %0d cycles after path 0",
+             attempt, waited, wanted_phase);
+    reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards_before);
+    target = grant_offset + 1 - init_delay + aim;
+    losses = `PARTNER(0).losses_done.size();
+    commits = tro_soft_commit_pkg::commit_cycles.size();
+    stops = tro_soft_commit_pkg::stop_cycles.size();
+    `PARTNER(0).request_loss(LOSS_DATA, 0, ANY, ANY, ANY, DAMAGE_SOFT);
+    closure_wait_damage(losses, damaged_at, seen);
+    if (!seen) return;
+    check(cycle < damaged_at + longint'(target), $sformatf(
+          "attempt %0d: the trigger %0d cycles after the damage came too late", attempt, target));
+    while (cycle < damaged_at + longint'(target)) @(posedge clk);
+    u_scoreboard.allow_initialization_loss();
+    inits = tro_soft_commit_pkg::init_cycles.size();
+    closure_trigger(1'b0, trigger_at);
+    closure_wait_init(inits, init_at, pending, seen);
+    if (!seen) return;
+    closure_wait_commit(commits, seen);
+    if (!seen) return;
+    closure_wait_stop(stops, stop_at, seen);
+    if (!seen) return;
+    grant_at = tro_soft_commit_pkg::grant_cycles[tro_soft_commit_pkg::grant_cycles.size()-1];
+    commit_at = tro_soft_commit_pkg::commit_cycles[commits];
+    hit = init_at > grant_at && init_at < commit_at;
+    $display("tb_top_link: attempt %0d: grant %0d, INIT %0d with pending %0d, commit %0d with keep %0d, stop %0d",
+             attempt, grant_at - damaged_at, init_at - damaged_at, pending,
+             commit_at - damaged_at, tro_soft_commit_pkg::commit_keeps[commits],
+             stop_at - damaged_at);
+    if (hit) begin
+      check(pending, $sformatf(
+            "attempt %0d: no block of bundle 0 pending when the INIT arrived between grant and commit",
+            attempt));
+      check(tro_soft_commit_pkg::commit_keeps[commits], $sformatf(
+            "attempt %0d: the soft-decoded flit was dropped although the INIT had to wait for its block",
+            attempt));
+      check(stop_at > commit_at, $sformatf(
+            "attempt %0d: bundle 0 stopped %0d cycles after the damage, before the commit at %0d",
+            attempt, stop_at - damaged_at, commit_at - damaged_at));
+      run_cycles(200);
+      reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards);
+      check(discards > discards_before, $sformatf(
+            "attempt %0d: INIT_DISCARD stayed at %0d after the initialization", attempt, discards));
+    end else if (init_at <= grant_at) begin
+      aim += CLOSURE_AIM_STEP;
+    end else begin
+      aim -= CLOSURE_AIM_STEP;
+    end
+    closure_recover(1'b0, $sformatf("after attempt %0d", attempt), up);
+    if (!up) return;
+
+    // New flits run past the old numbering, where a stale flit would sit
+    run_cycles(3000);
+  end
+  check(hit, "no attempt brought the INIT between a soft slot grant and its commit");
+  drain("soft initialization window", drained);
 endtask
 
 // 2. Receive silence: the line keeps its markers but carries no good block
