@@ -48,7 +48,7 @@ module tro_flit_store_chk #(
     input logic release_step,
     input logic [BUNDLES*2*10-1:0] head_reg,
     input logic [BUNDLES*2*10-1:0] ahead_reg,
-    input logic [BUNDLES*2*WINDOW-1:0] ahead_hot_reg,
+    input logic [BUNDLES*2*WINDOW-1:0] ahead_hot,
     input logic [BUNDLES*2-1:0] head_valid_reg,
     input logic [BUNDLES*2*9-1:0] head_slot_reg,
     input logic [BUNDLES*2*4-1:0] head_dest_reg,
@@ -236,7 +236,7 @@ module tro_flit_store_chk #(
     a_ahead :
     assert property (@(posedge clk) rst_n |->
         (ahead_reg[stream*10+:10] == head_reg[stream*10+:10] + 10'd1) &&
-        (ahead_hot_reg[stream*WINDOW+:WINDOW] ==
+        (ahead_hot[stream*WINDOW+:WINDOW] ==
          WINDOW'(1) << (int'(ahead_reg[stream*10+:10]) % WINDOW)))
     else $error("tro_flit_store: stream %0d lookahead %0d, head %0d", stream,
                 ahead_reg[stream*10+:10], head_reg[stream*10+:10]);
@@ -709,7 +709,7 @@ bind tro_flit_store tro_flit_store_chk #(
     .release_step       (u_reorder.step),
     .head_reg           (u_reorder.head_reg),
     .ahead_reg          (u_reorder.ahead_reg),
-    .ahead_hot_reg      (u_reorder.ahead_hot_reg),
+    .ahead_hot          (u_reorder.ahead_hot),
     .head_valid_reg     (u_reorder.head_valid_reg),
     .head_slot_reg      (u_reorder.head_slot_reg),
     .head_dest_reg      (u_reorder.head_dest_reg),

@@ -74,6 +74,8 @@ module tro_fs_reorder #(
   localparam ROUTE_W = `TRO_BUNDLE_ID_W + 1;
   localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
   localparam [BSN_W-1:0] WINDOW_SIZE = WINDOW;
+  localparam LOW = 1 << (clog2(WINDOW) / 2);
+  localparam HIGH = WINDOW / LOW;
 
   // Window state
   reg  [       STREAMS*WINDOW-1:0] win_valid_reg;
@@ -81,7 +83,8 @@ module tro_fs_reorder #(
   reg  [STREAMS*WINDOW*NODE_W-1:0] win_dest_reg;
   reg  [        STREAMS*BSN_W-1:0] head_reg;
   reg  [        STREAMS*BSN_W-1:0] ahead_reg;
-  reg  [       STREAMS*WINDOW-1:0] ahead_hot_reg;
+  reg  [          STREAMS*LOW-1:0] ahead_low_reg;
+  reg  [         STREAMS*HIGH-1:0] ahead_high_reg;
 
   // Copies of the window entry at each head
   reg  [              STREAMS-1:0] head_valid_reg;
@@ -147,11 +150,27 @@ module tro_fs_reorder #(
   wire commit_route_ok = commit_route[BUNDLE_W] &&
       ({1'b0, commit_out_bundle} < BUNDLES[BUNDLE_W:0]) && bundle_usable[commit_out_bundle];
 
+  // Lookahead entry, one-hot. Its index is kept as two one-hot halves, so a
+  // step moves 32 flops of a stream rather than 256, and the step enable has
+  // few enough loads to settle after the release choice.
+  wire [STREAMS*WINDOW-1:0] ahead_hot;
+
+  genvar stream;
+  genvar position;
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_ahead
+      for (position = 0; position < WINDOW; position = position + 1) begin : g_entry
+        assign ahead_hot[stream*WINDOW+position] =
+            ahead_high_reg[stream*HIGH+position/LOW] && ahead_low_reg[stream*LOW+position%LOW];
+      end
+    end
+  endgenerate
+
   // Offer of each stream. Every head is compared with the commit on its own,
   // so a commit that lands on a head is seen without the classification mux.
-  // The entry one past the head is read ahead for a step, through a one-hot
-  // copy of its index, because a binary select of 256 entries drives too many
-  // mux inputs to settle in the cycle.
+  // The entry one past the head is read ahead for a step through the one-hot
+  // index, because a binary select of 256 entries drives too many mux inputs
+  // to settle in the cycle.
   wire [STREAMS-1:0] at_head;
   wire [STREAMS-1:0] commit_write;
   wire [STREAMS-1:0] commit_next;
@@ -163,14 +182,13 @@ module tro_fs_reorder #(
   wire [STREAMS*BUNDLE_W-1:0] offer_out_bundle;
   wire [STREAMS-1:0] offer_route_ok;
 
-  genvar stream;
   generate
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_offer
       localparam [STREAM_W-1:0] STREAM = stream;
 
       wire [BSN_W-1:0] head = head_reg[stream*BSN_W+:BSN_W];
       wire [BSN_W-1:0] ahead = ahead_reg[stream*BSN_W+:BSN_W];
-      wire [WINDOW-1:0] ahead_hot = ahead_hot_reg[stream*WINDOW+:WINDOW];
+      wire [WINDOW-1:0] ahead_row = ahead_hot[stream*WINDOW+:WINDOW];
       wire [WINDOW-1:0] valid_row = win_valid_reg[stream*WINDOW+:WINDOW];
       wire [WINDOW*SLOT_W-1:0] slot_row = win_slot_reg[stream*WINDOW*SLOT_W+:WINDOW*SLOT_W];
       wire [WINDOW*NODE_W-1:0] dest_row = win_dest_reg[stream*WINDOW*NODE_W+:WINDOW*NODE_W];
@@ -188,13 +206,13 @@ module tro_fs_reorder #(
         slot_pick = {SLOT_W{1'b0}};
         dest_pick = {NODE_W{1'b0}};
         for (entry = 0; entry < WINDOW; entry = entry + 1) begin
-          slot_pick = slot_pick | ({SLOT_W{ahead_hot[entry]}} & slot_row[entry*SLOT_W+:SLOT_W]);
-          dest_pick = dest_pick | ({NODE_W{ahead_hot[entry]}} & dest_row[entry*NODE_W+:NODE_W]);
+          slot_pick = slot_pick | ({SLOT_W{ahead_row[entry]}} & slot_row[entry*SLOT_W+:SLOT_W]);
+          dest_pick = dest_pick | ({NODE_W{ahead_row[entry]}} & dest_row[entry*NODE_W+:NODE_W]);
         end
       end
 
       assign at_head[stream] = own_commit && (commit_bsn == head) && !head_valid_reg[stream];
-      assign ahead_valid[stream] = |(valid_row & ahead_hot);
+      assign ahead_valid[stream] = |(valid_row & ahead_row);
       assign ahead_slot[stream*SLOT_W+:SLOT_W] = slot_pick;
       assign ahead_dest[stream*NODE_W+:NODE_W] = dest_pick;
       assign commit_next[stream] = own_commit && (commit_bsn == ahead) && !ahead_valid[stream];
@@ -313,7 +331,8 @@ module tro_fs_reorder #(
 
   wire [STREAMS-1:0] stream_step = choice & {STREAMS{step}};
   wire [BSN_W-1:0] first_ahead = {{(BSN_W - 1) {1'b0}}, 1'b1};
-  wire [WINDOW-1:0] first_ahead_hot = {{(WINDOW - 1) {1'b0}}, 1'b1} << 1;
+  wire [LOW-1:0] first_ahead_low = {{(LOW - 1) {1'b0}}, 1'b1} << (1 % LOW);
+  wire [HIGH-1:0] first_ahead_high = {{(HIGH - 1) {1'b0}}, 1'b1} << (1 / LOW);
   integer entry_index;
 
   always @(posedge clk) begin
@@ -321,23 +340,28 @@ module tro_fs_reorder #(
       win_valid_reg <= {(STREAMS * WINDOW) {1'b0}};
       head_reg <= {(STREAMS * BSN_W) {1'b0}};
       ahead_reg <= {STREAMS{first_ahead}};
-      ahead_hot_reg <= {STREAMS{first_ahead_hot}};
+      ahead_low_reg <= {STREAMS{first_ahead_low}};
+      ahead_high_reg <= {STREAMS{first_ahead_high}};
       head_valid_reg <= {STREAMS{1'b0}};
     end else begin
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
         if (stream_step[stream_index]) begin
           head_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W];
           ahead_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W] + 1'b1;
-          ahead_hot_reg[stream_index*WINDOW+:WINDOW] <= {
-            ahead_hot_reg[stream_index*WINDOW+:WINDOW-1],
-            ahead_hot_reg[stream_index*WINDOW+WINDOW-1]
-          };
+          ahead_low_reg[stream_index*LOW+:LOW] <=
+              (ahead_low_reg[stream_index*LOW+:LOW] << 1) |
+              (ahead_low_reg[stream_index*LOW+:LOW] >> (LOW - 1));
+          if (ahead_low_reg[stream_index*LOW+LOW-1]) begin
+            ahead_high_reg[stream_index*HIGH+:HIGH] <=
+                (ahead_high_reg[stream_index*HIGH+:HIGH] << 1) |
+                (ahead_high_reg[stream_index*HIGH+:HIGH] >> (HIGH - 1));
+          end
           head_valid_reg[stream_index] <= commit_next[stream_index] || ahead_valid[stream_index];
 
           // The head entry is the one before the lookahead
           if (!at_head[stream_index]) begin
             for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
-              if (ahead_hot_reg[stream_index*WINDOW+(entry_index+1)%WINDOW]) begin
+              if (ahead_hot[stream_index*WINDOW+(entry_index+1)%WINDOW]) begin
                 win_valid_reg[stream_index*WINDOW+entry_index] <= 1'b0;
               end
             end
@@ -357,7 +381,8 @@ module tro_fs_reorder #(
         if (init_stream[stream_index]) begin
           head_reg[stream_index*BSN_W+:BSN_W] <= {BSN_W{1'b0}};
           ahead_reg[stream_index*BSN_W+:BSN_W] <= first_ahead;
-          ahead_hot_reg[stream_index*WINDOW+:WINDOW] <= first_ahead_hot;
+          ahead_low_reg[stream_index*LOW+:LOW] <= first_ahead_low;
+          ahead_high_reg[stream_index*HIGH+:HIGH] <= first_ahead_high;
           head_valid_reg[stream_index] <= 1'b0;
           win_valid_reg[stream_index*WINDOW+:WINDOW] <= {WINDOW{1'b0}};
         end
