@@ -1,0 +1,28 @@
+# Units of the layout build and their sizes
+#
+# Every unit of synthesis under 40,000 cells is laid out whole. A larger
+# unit is laid out at the reduced sizes of the interface specification where
+# it has parameters for them, and is otherwise listed with its reason.
+
+PNR_CONFIG := pnr/config.mk
+
+PNR_UNITS := \
+  tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo tro_rr_arbiter \
+  tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check \
+  ram_sp_hold ram_1r1w_deskew \
+  tro_rx_adapter tro_pc_encoder tro_replay_buffer \
+  tro_multipath_sched tro_path_manager tro_esc_queue tro_soft_rx \
+  tro_csr tro_switch_sched tro_flit_store
+
+# Reduced sizes, those of the layout column of the parameter table
+PNR_PARAMS_tro_csr := PATHS=2 BUNDLES=1
+PNR_PARAMS_tro_switch_sched := PATHS=2 BUNDLES=1 SLOTS=64
+PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WINDOW=32
+
+# Units that are not laid out, with the reason
+PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_rx tro_link_tx tro_soft_decoder tro_top
+PNR_REASON_tro_hard_decoder := 102,818 cells at full size and no size parameter
+PNR_REASON_tro_link_rx := 40,510 cells at full size and no size parameter
+PNR_REASON_tro_link_tx := 62,095 cells at full size and no size parameter
+PNR_REASON_tro_soft_decoder := 366,698 cells at full size and no size parameter
+PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and a soft decoder, so it is laid out unit by unit
