@@ -11,4 +11,3 @@ PNR_ROUTER := laypnr
 PNR_ROUTER_OPTIONS := POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl
 
 export PNR_ROUTER PNR_ROUTER_OPTIONS
-FLOW_TOOLS += laypnr eqcheck
