@@ -66,7 +66,7 @@ help:
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make eq        every synthesized unit proved equal to its RTL (outside CI)"
 	@echo "make gls       benches on the synthesized netlists, from X (outside CI)"
-	@echo "make pnr       layout at reduced sizes"
+	@echo "make pnr       layout of each unit, whole or reduced, and its routed netlist proved (outside CI)"
 
 OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format $(PYTHON) g++ shuf timeout
 
@@ -309,10 +309,35 @@ $(BUILD)/gls/%.result: $$(foreach unit,$$(call gls_units,$$*),$(BUILD)/synth/$$(
 	  $(foreach unit,$(call gls_units,$*),--netlist $(unit)=$(BUILD)/synth/$(unit)/netlist.v \
 	    --known "$(unit)=$(GLS_KNOWN_$(unit))" --fields "$(unit)=$(GLS_FIELDS_$(unit))")
 
-# Layout flow, not set up yet
+# Layout of each unit of pnr/units.mk, one at a time, and the proof of its
+# routed netlist against the RTL (outside CI)
+include tools/pnr.mk
+include pnr/units.mk
+PNR_TIMEOUT ?= 7200
+PNR_CORES ?= 2
+PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit).result)
+PNR_SKIPPED := $(foreach unit,$(PNR_NOT_LAID_OUT),$(BUILD)/pnr/$(unit).skipped)
+PNR_TABLE := $(BUILD)/pnr/table.tsv
+export PNR_CONFIG PNR_CORES
+
 pnr:
-	@echo "make $@: not set up yet" >&2
-	@false
+	-@$(MAKE) --no-print-directory -j1 -k $(PNR_RESULTS) $(PNR_SKIPPED)
+	@printf 'unit\tsize\ttop\tcells\tmacros\trouted\tdrc\twc_setup_wns_ps\tbc_hold_wns_ps\tequivalence\tminutes\tproblems\n' >$(PNR_TABLE)
+	@$(foreach unit,$(PNR_UNITS),printf '%s\t%s\t' $(unit) "$(or $(PNR_PARAMS_$(unit)),$(SYN_PARAMS_$(unit)),whole)" >>$(PNR_TABLE); \
+	  if [ -s $(BUILD)/pnr/$(unit)/summary.tsv ]; then cat $(BUILD)/pnr/$(unit)/summary.tsv; \
+	  else printf 'no result\n'; fi >>$(PNR_TABLE);)
+	@$(foreach unit,$(PNR_NOT_LAID_OUT),printf '%s\t-\tnot laid out: %s\n' $(unit) "$(PNR_REASON_$(unit))" >>$(PNR_TABLE);)
+	@column -t -s "$$(printf '\t')" $(PNR_TABLE)
+	@$(PYTHON) scripts/summarize --label pnr $(PNR_RESULTS) $(PNR_SKIPPED)
+
+$(BUILD)/pnr/%.result: FORCE
+	@PNR_FLOW_OPTIONS='$(PNR_FLOW_OPTIONS_$*)' scripts/check --key pnr:$*:layout --out $@ --timeout $(PNR_TIMEOUT) -- \
+	  $(PNR_UNIT) $(SYN_TOP_$*) $(BUILD)/pnr/$* $(SYN_LIST_$*) $(or $(PNR_PARAMS_$*),$(SYN_PARAMS_$*))
+
+# A unit that is not laid out is recorded as skipped, with its reason
+$(BUILD)/pnr/%.skipped: FORCE
+	@mkdir -p $(dir $@)
+	@printf 'pnr:%s:layout\tskip\tnot laid out: %s\n' $* "$(PNR_REASON_$*)" >$@
 
 clean:
 	rm -rf $(BUILD)
