@@ -17,7 +17,7 @@ PNR_UNITS := \
 # Reduced sizes, those of the layout column of the parameter table
 PNR_PARAMS_tro_csr := PATHS=2 BUNDLES=1
 PNR_PARAMS_tro_switch_sched := PATHS=2 BUNDLES=1 SLOTS=64
-PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WINDOW=32
+PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 
 # Units that are not laid out, with the reason
 PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_rx tro_link_tx tro_soft_decoder tro_top
@@ -26,3 +26,10 @@ PNR_REASON_tro_link_rx := 40,510 cells at full size and no size parameter
 PNR_REASON_tro_link_tx := 62,095 cells at full size and no size parameter
 PNR_REASON_tro_soft_decoder := 366,698 cells at full size and no size parameter
 PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and a soft decoder, so it is laid out unit by unit
+
+# A lower utilization where a macro would not fit the square core of the
+# default, which sizes the core by cell and macro area alone
+PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
+PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=30
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=30
+PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
