@@ -28,8 +28,13 @@ PNR_REASON_tro_soft_decoder := 366,698 cells at full size and no size parameter
 PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and a soft decoder, so it is laid out unit by unit
 
 # A lower utilization where a macro would not fit the square core of the
-# default, which sizes the core by cell and macro area alone
+# default, which sizes the core by cell and macro area alone, or where the
+# wires between the ports and wide macros crowd the default core. The 1R1W
+# register file has its 212 pins on one edge at 0.144 um pitch on M4. With a
+# halo of 2 um at 30% the deskew RAM ended routing with 1,823 violations,
+# nearly all on M4 at those edges, so its users get a wider halo.
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
-PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=30
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=30
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
+PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25
+PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8"
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=25 "MACRO_PLACE_HALO=8 8"
