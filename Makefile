@@ -328,7 +328,7 @@ pnr:
 	  else printf 'no result\n'; fi >>$(PNR_TABLE);)
 	@$(foreach unit,$(PNR_NOT_LAID_OUT),printf '%s\t-\tnot laid out: %s\n' $(unit) "$(PNR_REASON_$(unit))" >>$(PNR_TABLE);)
 	@column -t -s "$$(printf '\t')" $(PNR_TABLE)
-	@$(PYTHON) scripts/summarize --label pnr $(PNR_RESULTS) $(PNR_SKIPPED)
+	@$(PYTHON) scripts/summarize --label pnr --known $(KNOWN_FAILURES) $(PNR_RESULTS) $(PNR_SKIPPED)
 
 $(BUILD)/pnr/%.result: FORCE
 	@PNR_FLOW_OPTIONS='$(PNR_FLOW_OPTIONS_$*)' scripts/check --key pnr:$*:layout --out $@ --timeout $(PNR_TIMEOUT) -- \
