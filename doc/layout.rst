@@ -78,14 +78,18 @@ utilization where its macros would not fit the default core.
      - ``fake.*``
      - The fakeram macros have no GDS of their own
    * - ``CORE_UTILIZATION``
-     - 40 (25 or 30 for some units)
-     - A lower value where a macro would not fit the square core
+     - 40
+     - The unit list gives a lower value where a macro would not fit the
+       square core, or where wide macros crowd it (1 for the clock gate,
+       20 or 25 for the RAM units and the receive adapter)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
-     - Room for the pins of the macros without wasting the core
+     - Room for the pins of the macros without wasting the core. The users
+       of the 1R1W register file get 8 um, because all its pins sit on one
+       edge at 0.144 um pitch.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones
