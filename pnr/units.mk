@@ -32,7 +32,9 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 # wires between the ports and wide macros crowd the default core. The 1R1W
 # register file has its 212 pins on one edge at 0.144 um pitch on M4. With a
 # halo of 2 um at 30% the deskew RAM ended routing with 1,823 violations,
-# nearly all on M4 at those edges, so its users get a wider halo.
+# nearly all on M4 at those edges. A halo of 8 um at 20% left 799, all at the
+# pin edges of the two macros that the macro placer turned by 180 degrees,
+# so the wider halo stays but does not close it.
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
 PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25
