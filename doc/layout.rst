@@ -80,8 +80,9 @@ utilization where its macros would not fit the default core.
    * - ``CORE_UTILIZATION``
      - 40
      - The unit list gives a lower value where a macro would not fit the
-       square core, or where wide macros crowd it (1 for the clock gate,
-       20 or 25 for the RAM units and the receive adapter)
+       square core, where wide macros crowd it, or where the ports need a
+       longer edge (1 for the clock gate, 8 for the path manager, 20 or 25
+       for the RAM units, the receive adapter and the escalation queue)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
@@ -90,6 +91,11 @@ utilization where its macros would not fit the default core.
      - Room for the pins of the macros without wasting the core. The users
        of the 1R1W register file get 8 um, because all its pins sit on one
        edge at 0.144 um pitch.
+   * - ``PLACE_PINS_ARGS``
+     - flow default
+     - The units whose port bits outnumber the pin places of the default
+       core (the path manager with 14,195 and the escalation queue with
+       18,596) take a pin on every track and a core sized for the pins
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones
