@@ -112,7 +112,10 @@ are, so a unit is timed against the same budget in both. The clock is 533 MHz
 neighbouring unit launches and captures them at its own registers. From the
 floorplan on, that virtual clock takes the arrival of the unit's own clock tree
 at its registers as its latency, so a port is timed against a neighbour with a
-tree like this one. Each port has a separate maximum and minimum delay.
+tree like this one. The earliest arrival is its early latency and the latest
+its late one, so a path from an input straight to an output is checked for
+hold against the whole spread of the tree. Each port has a separate maximum
+and minimum delay.
 
 .. list-table::
    :header-rows: 1
