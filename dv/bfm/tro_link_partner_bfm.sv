@@ -773,7 +773,7 @@ module tro_link_partner_bfm
       else silence_count[p]++;
       if (silence_count[p] >= silence_limit) begin
         silence_count[p] = 0;
-        if (mode[p] == MODE_UP) begin
+        if (mode[p] == MODE_UP || mode[p] == MODE_RESTART) begin
           silences[p]++;
           $display("%s: cycle %0d path %0d goes down: receive silence", name, cycle, p);
           go_down(p);
@@ -1851,6 +1851,11 @@ module tro_link_partner_bfm
     if (mode[p] == MODE_UP) go_down(p);
   endtask
 
+  // The block's RESTART_ACK is taken, but no word with RESTART clear yet
+  function automatic bit restart_half_done(input int p);
+    return mode[p] == MODE_RESTART && rx_accepted[p] && restart_seen_ack[p];
+  endfunction
+
   function automatic bit bundle_up();
     if (!running()) return 1'b0;
     for (int p = 0; p < PATHS; p++) if (path_enable[p] && mode[p] != MODE_UP) return 1'b0;
@@ -1921,9 +1926,11 @@ module tro_link_partner_bfm
       // A variable bound keeps the simulator from copying the path loop
       for (int p = 0; p < path_total; p++) begin
         // A drained path loses lock when the block parks first, and parks
-        // on the block's next word
-        if (rx_lock_seen[p] && !rx_lock[p] && mode[p] == MODE_UP &&
-            park_state[p] != PARK_DRAINED) begin
+        // on the block's next word. A path in its restart exchange goes
+        // down on a lock loss too, because the block then starts a new
+        // exchange that a half-finished one here would never answer.
+        if (rx_lock_seen[p] && !rx_lock[p] && ((mode[p] == MODE_UP &&
+            park_state[p] != PARK_DRAINED) || mode[p] == MODE_RESTART)) begin
           lock_losses++;
           go_down(p);
         end
