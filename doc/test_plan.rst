@@ -96,7 +96,7 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
-   * - Closure tests at the top (``top_link`` seeds 80 to 94)
+   * - Closure tests at the top (``top_link`` seeds 80 to 95)
      - runs
      - Soft commits across a bundle stop, receive silence both ways,
        link-state words withheld across many counter steps, wakes asked
@@ -403,6 +403,17 @@ blocks, which fail the CRC.
      - ``closure_replay_round_robin``
      - Three clean paths with H zero. Six losses of path 0 flits must be
        replayed on paths 1 and 2 in turn, three each.
+   * - 95
+     - ``closure_down_while_waking``
+     - Path 0 is disabled and enabled again with the line out of the block
+       muted until the block has lock, so the partner first decodes the
+       block's request and its ``RESTART_ACK`` together. While the partner
+       waits for a word with ``RESTART`` clear (the line into the block is
+       now muted), the block disables the path again. It comes back the same
+       way, so the block hears the partner well before the partner hears the
+       new request. The partner must go down on its lock loss, both ends must
+       run a new exchange and the bundle must be up within 12,000 cycles,
+       with nothing lost or duplicated.
 
 A receiver can take a newer link-state word as older only after 128 missed
 counter steps. The sender holds each change for 16 cycles, so that gap is at

@@ -1,5 +1,6 @@
 // Closure tests: soft commits across a bundle stop, receive silence, link-state
-// gaps, wakes from either end, status registers and replay path choice
+// gaps, wakes from either end, status registers, replay path choice and a
+// path taken down while waking
 
 localparam logic [11:0] CLOSURE_ESC_STATUS = 12'h020;
 localparam logic [11:0] CLOSURE_ESC_REFUSED = 12'h024;
@@ -56,6 +57,11 @@ localparam real CLOSURE_DEGRADED_BER = 1e-3;
 localparam int CLOSURE_SETTLE = 3000;
 localparam int CLOSURE_REPLAYS = 6;
 
+// Down while waking: cycles a path stays disabled, and flits' worth of time
+// for the block to take the partner's request once it has lock
+localparam int CLOSURE_DISABLED = 300;
+localparam int CLOSURE_ANSWER = 200;
+
 function automatic string closure_test_name(input int index);
   case (index)
     0: return "closure_soft_timeout_window";
@@ -73,6 +79,7 @@ function automatic string closure_test_name(input int index);
     12: return "closure_backlog";
     13: return "closure_replay_health";
     14: return "closure_replay_round_robin";
+    15: return "closure_down_while_waking";
     default: return $sformatf("closure_%0d", index);
   endcase
 endfunction
@@ -94,6 +101,7 @@ task automatic closure_test(input int index);
     12: closure_backlog();
     13: closure_replay_health();
     14: closure_replay_round_robin();
+    15: closure_down_while_waking();
     default: check(1'b0, $sformatf("no closure test %0d", index));
   endcase
   check(tro_soft_commit_pkg::violations == 0, $sformatf(
@@ -1089,4 +1097,84 @@ task automatic closure_replay_round_robin();
         "tied alternates: %0d replays on path 1 and %0d on path 2, expected them to alternate",
         on_path[1], on_path[2]));
   drain("replay round robin", drained);
+endtask
+
+// 7. A path taken down in the middle of its restart exchange. The line out of
+// the block is muted while path 0 comes back, so the block locks and answers
+// the partner's request first. After the mute the partner takes the block's
+// RESTART_ACK, and while it still waits for a word with RESTART clear the
+// block disables the path. The path then comes back the same way, so the
+// block hears the partner long before the partner hears the block's new
+// request. Both ends must run a new exchange.
+
+// Enables path 0 with the line out of the block muted until the block has
+// lock and has had time to take the partner's request
+task automatic closure_enable_muted(output bit locked);
+  int state;
+  longint from;
+  logic [31:0] status;
+  closure_mute(0, 1'b0, 1'b1);
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b1, 0, 0));
+  from = cycle;
+  locked = 1'b0;
+  while (!locked && cycle - from < longint'(CLOSURE_WAKE_LIMIT)) begin
+    closure_state(0, state, status);
+    locked = state == CLOSURE_STATE_WAKING && status[3];
+  end
+  check(locked, $sformatf("path 0 not WAKING with lock %0d cycles after its enable, status 0x%08h",
+                          CLOSURE_WAKE_LIMIT, status));
+  run_cycles(CLOSURE_ANSWER);
+  closure_mute(0, 1'b0, 1'b0);
+endtask
+
+task automatic closure_down_while_waking();
+  bit up;
+  bit drained;
+  bit locked;
+  bit half_done;
+  int state;
+  int restarts_before;
+  longint from;
+  logic [31:0] status;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  run_cycles(CLOSURE_DISABLED);
+  closure_enable_muted(locked);
+  if (!locked) return;
+
+  // The first flits the partner decodes carry the block's request and its
+  // answer together
+  from = cycle;
+  half_done = 1'b0;
+  while (!half_done && cycle - from < longint'(CLOSURE_EVENT_LIMIT)) begin
+    @(posedge clk);
+    half_done = `PARTNER(0).restart_half_done(0);
+  end
+  check(half_done, $sformatf(
+        "the partner's path 0 did not take the block's RESTART_ACK within %0d cycles",
+        CLOSURE_EVENT_LIMIT));
+  if (!half_done) return;
+
+  // The block never hears the partner's answer, and the path goes down
+  closure_mute(0, 1'b1, 1'b1);
+  restarts_before = pt_restarts[0];
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  closure_state(0, state, status);
+  check(state == 0, $sformatf("path 0 status 0x%08h after its disable, expected DOWN", status));
+  $display("tb_top_link: cycle %0d path 0 disabled in the middle of its restart exchange", cycle);
+  run_cycles(CLOSURE_DISABLED);
+  closure_mute(0, 1'b1, 1'b0);
+  closure_enable_muted(locked);
+  if (!locked) return;
+  wait_until_up("path back after a down while waking", up);
+  check(pt_restarts[0] > restarts_before,
+        "the partner's path 0 came back without a new restart exchange");
+  if (!up) return;
+  run_cycles(1000);
+  drain("down while waking", drained);
 endtask
