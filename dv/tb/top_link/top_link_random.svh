@@ -435,6 +435,11 @@ task automatic mixed_reset();
     u_apb.read_check(REG_ID, ID_VALUE);
   join
   for (int p = 0; p < PATHS; p++) mixed_flits_rx_seen[p] = 0;
+
+  // What the reset found outstanding may be lost from here on. The bundles
+  // initialize one by one, and a bundle that runs again can deliver newer
+  // flits well before the last one has initialized.
+  u_scoreboard.allow_initialization_loss();
   program_block();
   mixed_no_park();
   waited = 0;
