@@ -1430,7 +1430,10 @@ module tb_csr;
   task automatic test_random();
     bit done;
     done = 1'b0;
-    status_random = 1'b1;
+    // The select drives the block's status inputs and changes at a clock
+    // edge, so it is assigned nonblocking. Set blocking, the block took the
+    // new status at that edge while its checker sampled the old one.
+    status_random <= 1'b1;
     event_permille = 40;
     corrected_permille = 100;
     u_apb.idle_min = 0;
@@ -1460,7 +1463,7 @@ module tb_csr;
         end
       end
     join
-    status_random = 1'b0;
+    status_random <= 1'b0;
     event_permille = 0;
     corrected_permille = 0;
     @(posedge clk);
