@@ -803,13 +803,13 @@ module replay_buffer_agent #(
   endtask
 
   // Path down with records in the same cycle, then the restart
-  task automatic step_down();
+  task automatic step_down(input bit with_records = 1'b0);
     logic [Paths-1:0] valid;
     logic [Paths*RecW-1:0] records;
     int naks;
     valid = '0;
     records = '0;
-    if (coin()) begin
+    if (with_records || coin()) begin
       for (int k = 0; k < 3; k++) begin
         valid[k] = 1'b1;
         records[k*RecW+:RecW] = make_record(20);
@@ -1266,6 +1266,10 @@ module replay_buffer_agent #(
       end
       if (cycle_count - low_changed_at > AgeLimit) step_timeout();
     end
+
+    // One path down with records on every seed, because the random steps
+    // draw it only a few times a run
+    step_down(1'b1);
     // Scenarios the run must have reached
     check(count_psn_wraps > 0, "PSN wrapped");
     check(count_gen_wraps > 0, "generation wrapped");
