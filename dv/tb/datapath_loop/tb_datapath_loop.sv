@@ -1146,7 +1146,7 @@ module tb_datapath_loop;
     check_cover("slipped_block_verdicts", slipped_verdicts);
     check_cover("slipped_block_against_model", u_mon.kind_seen[KIND_SLIPPED]);
     check_cover("esc_stalled_word_held", u_mon.esc_stall_checks);
-    $display("cover slipped_block_ok: %0d", slipped_ok);
+    check_cover("slipped_block_ok", slipped_ok);
     $display("adapter latency %0d, encoder latency %0d, verdict latency %0d", adapter_latency_max,
              encoder_latency_max, u_mon.latency_max_seen);
     finish_test();
