@@ -29,6 +29,13 @@ module tro_partner_line (
   // lock and no block passes its flit check
   bit mute = 1'b0;
 
+  // Marker beats still to be damaged, and the lane bits flipped in each. The
+  // whole lane word is inverted, far past the 8 bits a match allows, while the
+  // data beats stay as they are.
+  int damaged_markers = 0;
+  logic [`TRO_BEAT_W-1:0] marker_damage = '0;
+  logic marker_damaged;
+
   logic [`TRO_BEAT_W-1:0] flip;
   logic [`TRO_BEAT_W-1:0] line_flip;
   logic [`TRO_BEAT_REL_W-1:0] rel;
@@ -68,6 +75,12 @@ module tro_partner_line (
     u_lanes.set_skews(skew0, skew1, skew2, skew3);
   endtask
 
+  task automatic damage_markers(input int lane, input int count);
+    marker_damage = '0;
+    marker_damage[lane*`TRO_LANE_W+:`TRO_LANE_W] = '1;
+    damaged_markers = count;
+  endtask
+
   task automatic set_rates(input int valid_permille, input int ready_permille);
     u_lanes.valid_permille = valid_permille;
     u_lanes.ready_permille = ready_permille;
@@ -94,7 +107,9 @@ module tro_partner_line (
     rel  <= next_rel;
   endtask
 
-  assign line_flip = mute && s_tx_data != MARKER_BEAT ? s_tx_data : flip;
+  assign marker_damaged = s_tx_data == MARKER_BEAT && damaged_markers > 0;
+  assign line_flip = mute && s_tx_data != MARKER_BEAT ? s_tx_data :
+      marker_damaged ? flip ^ marker_damage : flip;
 
   initial begin
     flip = '0;
@@ -105,6 +120,7 @@ module tro_partner_line (
     if (s_tx_valid && s_tx_ready) begin
       beats++;
       beat_index <= beat_index + 1;
+      if (marker_damaged) damaged_markers--;
       draw_noise();
     end
   end

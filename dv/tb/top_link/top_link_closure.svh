@@ -624,6 +624,10 @@ task automatic closure_rx_counters();
   logic [31:0] deskew;
   longint skewed_at;
   longint straight_at;
+  longint damaged_at;
+  bit down;
+  int state;
+  logic [31:0] status;
   int downs_before;
   int downs;
   watchdog_limit = 80000;
@@ -638,17 +642,26 @@ task automatic closure_rx_counters();
         $sformatf("receive adapter counters not zero on clean lines: %0d %0d %0d %0d",
                   earlier[0][0], earlier[0][1], earlier[1][0], earlier[1][1]));
 
-  // One slipped lane word into path 1: one lock loss
+  // Three damaged markers on lane 2 into path 1: one lock loss. The blocks
+  // between them stay clean, so receive silence cannot take the path first.
   read_counter(1, CNT_DOWN, downs_before);
-  slip_request[1] = 1'b1;
-  run_cycles(4000);
-  wait_until_up("path 1 back from the slip", up);
+  g_path[1].u_up.damage_markers(2, `TRO_AM_LOSS_MISSES);
+  damaged_at = cycle;
+  down = 1'b0;
+  while (!down && cycle < damaged_at + longint'((`TRO_AM_LOSS_MISSES + 1) * CONTROL_PERIOD)) begin
+    closure_state(1, state, status);
+    down = state == 0;
+  end
+  check(down && cycle - damaged_at > longint'((`TRO_AM_LOSS_MISSES - 1) * CONTROL_PERIOD), $sformatf(
+        "path 1 %s %0d cycles after its markers were damaged, expected DOWN at the third marker",
+        down ? "DOWN" : "still up", cycle - damaged_at));
+  wait_until_up("path 1 back from the damaged markers", up);
   if (!up) return;
   read_counter(1, CNT_DOWN, downs);
   reg_read(closure_rx_cnt(1, CLOSURE_RX_LOCK_LOSS), after[1][1]);
   reg_read(closure_rx_cnt(1, CLOSURE_RX_DESKEW_ERROR), after[1][0]);
   check(downs == downs_before + 1 && after[1][1] == earlier[1][1] + 1 && after[1][0] == earlier[1][0],
-        $sformatf("one lane slip into path 1: %0d DOWN entries, LOCK_LOSS %0d to %0d, DESKEW_ERROR %0d",
+        $sformatf("damaged markers into path 1: %0d DOWN entries, LOCK_LOSS %0d to %0d, DESKEW_ERROR %0d",
                   downs - downs_before, earlier[1][1], after[1][1], after[1][0]));
 
   // Lane 3 into path 0 runs 24 beats behind: the lanes lock and fail the
