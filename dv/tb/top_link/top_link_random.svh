@@ -261,7 +261,10 @@ task automatic mixed_noise();
   chosen = mixed_paths;
   chosen.shuffle();
   noisy = 1 + int'($urandom % chosen.size());
-  level = int'($urandom % MIXED_NOISE_LEVELS);
+
+  // The level follows the seed rather than a draw, so that any four
+  // consecutive mixed seeds take every level
+  level = (seed_value - SEED_MIXED) % MIXED_NOISE_LEVELS;
   mixed_sample(MIXED_NOISE, level);
   for (int i = 0; i < noisy; i++) ber_up[chosen[i]] = MIXED_NOISE_BER[level];
   line_serial++;
