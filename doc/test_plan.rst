@@ -168,7 +168,10 @@ Unit tests
        inside a marker and on the marker beat. Random: gap patterns and
        skews on noisy markers.
      - Skew at 0 and 16, gap on a marker beat, loss of lock mid-block,
-       relock after loss
+       relock after loss, a block across a lane slip that still decodes to
+       the frame sent. The last needs lane words that the slip leaves
+       unchanged, so the loop's vector set holds a run of four all-zero
+       frames every 128 vectors, and every slip reaches one.
    * - Hard decoder
      - Directed: zero-syndrome blocks pass unchanged, one error per row,
        double errors, errors at shortened positions, a correction that
@@ -355,9 +358,12 @@ blocks, which fail the CRC.
        STANDBY.
    * - 88
      - ``closure_rx_counters``
-     - ``RX_CNT`` is zero on clean lines. One slipped lane word into path 1
-       gives exactly one ``LOCK_LOSS`` and one ``DOWN`` and no
-       ``DESKEW_ERROR``. A lane into path 0 24 beats late for 6,000 cycles
+     - ``RX_CNT`` is zero on clean lines. Three alignment markers into path
+       1 with lane 2 inverted, and every block between them clean, take the
+       path DOWN at the third marker with exactly one ``LOCK_LOSS``, one
+       ``DOWN`` and no ``DESKEW_ERROR``. A slipped lane would not do, since
+       it corrupts every block and receive silence takes the path DOWN
+       before the lock is lost. A lane into path 0 24 beats late for 6,000 cycles
        (only that line's lanes are refilled) gives 1 to 6 ``DESKEW_ERROR``
        counts, at most one per marker period, and none on path 1.
    * - 89
@@ -637,9 +643,10 @@ could never be hit.
      - Event (6), noise level (4), kind of path down (4), uniform or bursty
        traffic (2), event crossed with traffic kind (12)
      - Not yet read from coverage data, because the top bench has not run
-       in Verilator with these seeds. Each seed hits every event bin. One
-       seed draws one noise level and one kind of path down, so those bins
-       and the cross need several seeds.
+       in Verilator with these seeds. Each seed hits every event bin. The
+       noise level follows the seed (seed minus 100, modulo 4), so seeds 100
+       to 107 take each level twice. One seed draws one kind of path down,
+       so those bins and the cross need several seeds.
 
 The cover points of the other units are still counted by their benches,
 which fail when one is missed. They are not yet covergroups.
