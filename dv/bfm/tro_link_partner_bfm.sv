@@ -307,6 +307,10 @@ module tro_link_partner_bfm
   int silence_limit = 512;
   bit leader = 1'b0;
 
+  // Cycles every path stays silent after a reset, as an end whose paths
+  // start DOWN and wait out the restart hold-off. Zero restarts at once.
+  int reset_holdoff = 0;
+
   // Own PHY power-up time, drawn from this range at every wake
   int power_delay_min = 20;
   int power_delay_max = 20;
@@ -483,6 +487,7 @@ module tro_link_partner_bfm
     answering   = 1'b0;
     guard_until = 0;
     reset_power_state();
+    for (int p = 0; p < PATHS; p++) power_wait[p] = reset_holdoff;
   endtask
 
   task automatic clear_receive_window(input int p);
@@ -1442,6 +1447,12 @@ module tro_link_partner_bfm
     record_rotation++;
     h.ack_path  = `TRO_POSITION_W'(position_cfg[q]);
     h.ack_epoch = rx_epoch[q];
+
+    // With no receive side accepted no record is current, and the sending
+    // path's own one has a cleared base. Its epoch is inverted, because the
+    // partner's path can still be up on the old epoch and would take base 0
+    // as an ACK beyond its next PSN.
+    if (!rx_accepted[q]) h.ack_epoch = !rx_epoch[q];
     h.ack_base  = rx_base[q];
     h.ack_nak   = rx_nak[q];
     h.ack_chunk = `TRO_ACK_CHUNK_W'(chunk);

@@ -44,6 +44,7 @@ module tb_partner_loop;
   localparam int LAST_DATA_WAIT = 2000;
   localparam int MISMATCH_CYCLES = 400;
   localparam int RESET_CYCLES = 4;
+  localparam int RESTART_HOLDOFF = 1024;
   localparam int DAMAGE_LINE = 0;
   localparam int DAMAGE_CRC = 1;
   localparam int ANY = -1;
@@ -511,8 +512,13 @@ module tb_partner_loop;
 
     // B alone is reset under traffic. Its paths restart, A restarts with them
     // and initializes the bundle, and what either end held may be discarded.
+    // B keeps its paths silent for the default restart hold-off after the
+    // reset. Restarting at once, it sent its INIT while older flits were
+    // still on a slower path, and the first of them to reach A ended A's
+    // answering and landed in the fresh reorder window.
     if (reset_alone) begin
       initializations = u_a.initializations;
+      u_b.reset_holdoff = RESTART_HOLDOFF;
       b_rst_n = 1'b0;
       wait_cycles(RESET_CYCLES);
       b_rst_n = 1'b1;
