@@ -169,7 +169,11 @@ Unit tests
        skews on noisy markers.
      - ``lock_cg``: ``spread_0`` and ``spread_max`` (lock at a skew spread
        of 0 and 16 beats). ``datapath_loop_cg``: ``lock_loss_mid_block``,
-       ``lock_rise`` (every lock, relocks included). Gap: a gap on a marker
+       ``lock_rise`` (every lock, relocks included). ``slip_cp``:
+       ``slipped_block_ok``, a block across a lane slip that still decodes to
+       the frame sent, which needs lane words that the slip leaves unchanged,
+       so the loop's vector set holds a run of four all-zero frames every 128
+       vectors and every slip reaches one. Gap: a gap on a marker
        beat has no bin, because the lane model makes the gaps and the bench
        does not record where they fall against the markers.
    * - Hard decoder
@@ -387,9 +391,12 @@ blocks, which fail the CRC.
        STANDBY.
    * - 88
      - ``closure_rx_counters``
-     - ``RX_CNT`` is zero on clean lines. One slipped lane word into path 1
-       gives exactly one ``LOCK_LOSS`` and one ``DOWN`` and no
-       ``DESKEW_ERROR``. A lane into path 0 24 beats late for 6,000 cycles
+     - ``RX_CNT`` is zero on clean lines. Three alignment markers into path
+       1 with lane 2 inverted, and every block between them clean, take the
+       path DOWN at the third marker with exactly one ``LOCK_LOSS``, one
+       ``DOWN`` and no ``DESKEW_ERROR``. A slipped lane would not do, since
+       it corrupts every block and receive silence takes the path DOWN
+       before the lock is lost. A lane into path 0 24 beats late for 6,000 cycles
        (only that line's lanes are refilled) gives 1 to 6 ``DESKEW_ERROR``
        counts, at most one per marker period, and none on path 1.
    * - 89
@@ -660,9 +667,8 @@ would split the whole int range into 64 bins that could never be hit.
 Where a bench already counted a cover point, the counter stays and the
 covergroup takes a sample in each cycle in which the count rises, read at
 the falling edge. The hard decoder, datapath loop and soft decoder benches
-still fail a run that misses one of their counted points (all but
-``slipped_block_ok``), and the replay buffer bench fails one that misses a
-scenario. The other benches sample their covergroups where the event is
+still fail a run that misses one of their counted points, and the replay
+buffer bench fails one that misses a scenario. The other benches sample their covergroups where the event is
 seen.
 
 ``make coverage`` fails a bench whose coverage data has no covergroup bin.
@@ -703,8 +709,7 @@ two replay buffer agents, for example) are summed.
        sent, escalated verdict, stalled hold word (3), verdicts of slipped
        blocks, slipped blocks against the model, slipped blocks decoded ok
        (3)
-     - ``slipped_block_ok``. Every verdict of a block that holds a lane slip
-       has been an escalation on every seed.
+     - none
    * - ``lock_cg`` (``datapath_loop``)
      - Skew spread at each lock: 0, 1 to 15, 16 (3)
      - none
@@ -785,9 +790,10 @@ two replay buffer agents, for example) are summed.
      - Event (6), noise level (4), kind of path down (4), uniform or bursty
        traffic (2), event crossed with traffic kind (12)
      - Not yet read from coverage data, because the top bench has not run
-       in Verilator with these seeds. Each seed hits every event bin. One
-       seed draws one noise level and one kind of path down, so those bins
-       and the cross need several seeds.
+       in Verilator with these seeds. Each seed hits every event bin. The
+       noise level follows the seed (seed minus 100, modulo 4), so seeds 100
+       to 107 take each level twice. One seed draws one kind of path down,
+       so those bins and the cross need several seeds.
 
 Flit store proof
 ~~~~~~~~~~~~~~~~

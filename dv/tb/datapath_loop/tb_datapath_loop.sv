@@ -1082,8 +1082,7 @@ module tb_datapath_loop;
 
   // Cover points. Each one is a count of the bench or the monitor, and the
   // covergroup takes a sample in the cycle its count rises, read at the
-  // falling edge. The bench also fails a run that misses one, except
-  // slipped_block_ok, which a run may miss.
+  // falling edge. The bench also fails a run that misses one.
   typedef enum int {
     CoverLockRise,
     CoverLockLost,
@@ -1171,7 +1170,6 @@ module tb_datapath_loop;
     cover_e point;
     for (int index = 0; index < CoverCount; index++) begin
       point = cover_e'(index);
-      if (point == CoverSlippedBlockOk) continue;
       if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
       else pass_check();
     end
