@@ -90,7 +90,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 CI runs `bash .ci/run`, which installs what it needs and then runs the test command:
 
 ```
-make lint test elab mutants coverage formal
+make formal mutants lint test elab coverage
 ```
 
 It prints one summary line for each of the six targets, the total and its own wall-clock time. The last run from a fresh clone is reported at the end of this section.
