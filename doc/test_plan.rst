@@ -111,9 +111,9 @@ planned, and its status changes as the tests land.
        traffic on both VCs, with PHY backpressure both ways and random
        register reads. See the section on the mixed random test below.
        ``make test`` runs seeds 100 to 107 and ``make regress`` seeds 100
-       to 163. Seeds 100 and 102 pass in the simulator from the random
-       start. Several others stop on an internal fault of the simulator's
-       optimizer and are listed in ``dv/known_failures``.
+       to 163. A mixed seed holds up to 3 GB in the simulator, so the top
+       bench's ``seeds`` file spreads seeds 100 to 107 among the directed
+       seeds, and ``make test`` does not start them all at once.
    * - Random start state
      - runs
      - Every module that a bench compiles from ``rtl/`` and the macro
