@@ -170,11 +170,13 @@ $(MODEL_TEST_RESULT): FORCE
 	@scripts/run_model_tests $@
 
 # The throughput target over 100,000 cycles, the top bench's throughput test
-# with a longer window (outside CI)
+# with a longer window (outside CI), in the simulator or, with
+# THROUGHPUT_SIMULATOR=verilator, in Verilator
 THROUGHPUT_TIMEOUT ?= 10800
-throughput: $(BUILD)/test/top_link/prepare
+THROUGHPUT_SIMULATOR ?= sim
+throughput: $(BUILD)/test/top_link/$(if $(filter verilator,$(THROUGHPUT_SIMULATOR)),verilator/build,prepare)
 	@RUN_PLUSARGS=+throughput_cycles=100000 scripts/check --key throughput --out $(BUILD)/throughput/result \
-	  --timeout $(THROUGHPUT_TIMEOUT) -- scripts/run_bench run top_link sim 12 $(BUILD)/test/top_link
+	  --timeout $(THROUGHPUT_TIMEOUT) -- scripts/run_bench run top_link $(THROUGHPUT_SIMULATOR) 12 $(BUILD)/test/top_link
 	@grep -h 'throughput' $(BUILD)/throughput/result.log | grep -v '^tb_top_link: seed' || true
 
 # Mutants
