@@ -15,6 +15,7 @@ JOBS ?= $(shell nproc)
 BENCH_TIMEOUT ?= 900
 VERILATOR_BUILD_TIMEOUT ?= 7200
 CHECK_TIMEOUT ?= 600
+LINT_TIMEOUT ?= 1800
 MUTANT_TIMEOUT ?= 1800
 
 # Shipped builds: the file lists each reads and the tops it is linted and
@@ -94,7 +95,7 @@ lint: $(LINT_RESULTS)
 	@$(PYTHON) scripts/summarize --label lint $(if $(MISSING_TOPS),--missing "no tops found for $(MISSING_TOPS)") $(LINT_RESULTS)
 
 $(BUILD)/lint/%.verilator: FORCE
-	@scripts/check --key lint:$*:verilator --out $@ -- \
+	@scripts/check --key lint:$*:verilator --out $@ --timeout $(LINT_TIMEOUT) -- \
 	  verilator --lint-only -Wall -Irtl -y $(MACRO_MODELS) $(LINT_WAIVERS) $(addprefix -f ,$(call pair_lists,$*)) --top-module $(call pair_top,$*)
 
 # Every RTL file stays as Verible formats it
@@ -102,7 +103,7 @@ $(BUILD)/lint/format/%: FORCE
 	@scripts/check --key format:$* --out $@ -- verible-verilog-format --verify $*
 
 $(BUILD)/lint/%.slang: FORCE
-	@scripts/check --key lint:$*:slang --out $@ -- \
+	@scripts/check --key lint:$*:slang --out $@ --timeout $(LINT_TIMEOUT) -- \
 	  slang -Irtl -y $(MACRO_MODELS) --error-limit 0 -Wextra -Werror $(addprefix -f ,$(call pair_lists,$*)) --top $(call pair_top,$*)
 
 # Elaboration in synthesis. The clock-gate wrapper holds its enable in a
