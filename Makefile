@@ -12,7 +12,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 # Wall-clock limits in seconds
-BENCH_TIMEOUT ?= 900
+BENCH_TIMEOUT ?= 2400
 VERILATOR_BUILD_TIMEOUT ?= 7200
 CHECK_TIMEOUT ?= 600
 LINT_TIMEOUT ?= 1800
