@@ -36,7 +36,10 @@ module tro_flit_store_chk #(
     input logic [BUNDLES-1:0] bundle_flush,
 
     // Internal state
-    input logic [SLOTS*3-1:0] state_reg,
+    input logic [SLOTS*3-1:0] slot_state,
+    input logic [SLOTS*3-1:0] table_state,
+    input logic release_mark_valid,
+    input logic [8:0] release_mark_slot,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
     input logic [8:0] write_slot,
@@ -79,6 +82,7 @@ module tro_flit_store_chk #(
   localparam int STREAMS = BUNDLES * 2;
   localparam int POOL = SLOTS - WRITERS;
   localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotHeld = 3'd2;
   localparam logic [2:0] SlotReleased = 3'd3;
   localparam logic [2:0] SlotReading = 3'd4;
   localparam logic [2:0] SlotDiscarded = 3'd5;
@@ -98,7 +102,7 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: write slot %0d out of range", s_wr_slot);
 
   a_wr_slot_free :
-  assert property (@(posedge clk) rst_n && write_go |-> state_reg[write_slot*3+:3] == SlotFree)
+  assert property (@(posedge clk) rst_n && write_go |-> slot_state[write_slot*3+:3] == SlotFree)
   else $error("tro_flit_store: slot %0d given to a write while owned", write_slot);
 
   a_write_grant_follows :
@@ -169,29 +173,29 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: release withdrawn or changed before ready");
 
   a_rel_slot_released :
-  assert property (@(posedge clk) rst_n && m_rel_valid |-> state_reg[m_rel[8:0]*3+:3] == SlotReleased)
+  assert property (@(posedge clk) rst_n && m_rel_valid |-> slot_state[m_rel[8:0]*3+:3] == SlotReleased)
   else $error("tro_flit_store: release of slot %0d that is not in the released state", m_rel[8:0]);
 
   // A link transmit takes only released slots
   a_taken_released :
-  assert property (@(posedge clk) rst_n && taken_valid |-> state_reg[taken_slot*3+:3] == SlotReleased)
+  assert property (@(posedge clk) rst_n && taken_valid |-> slot_state[taken_slot*3+:3] == SlotReleased)
   else $error("tro_flit_store: slot %0d taken while not released", $sampled(taken_slot));
 
   // Reads only of released or taken slots, writes only into free candidates
   for (genvar group = 0; group < 2; group++) begin : g_owner
     a_read_owned :
     assert property (@(posedge clk) rst_n && read_go[group] |->
-        state_reg[read_slot[group*9+:9]*3+:3] inside {SlotReleased, SlotTaken})
+        slot_state[read_slot[group*9+:9]*3+:3] inside {SlotReleased, SlotTaken})
     else
       $error(
           "tro_flit_store: read of slot %0d that was not released (state %0d)",
           $sampled(read_slot[group*9+:9]),
-          $sampled(state_reg[read_slot[group*9+:9]*3+:3])
+          $sampled(slot_state[read_slot[group*9+:9]*3+:3])
       );
 
     a_candidate_free :
     assert property (@(posedge clk) rst_n && candidate_valid_reg[group] |->
-        state_reg[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
+        slot_state[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
     else $error("tro_flit_store: free-slot candidate of group %0d is owned", group);
 
     a_candidate_hot :
@@ -271,7 +275,7 @@ module tro_flit_store_chk #(
       outstanding_sum += int'(outstanding_reg[stream*10+:10]);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!credit_reg[slot] && (state_reg[slot*3+:3] inside {SlotReleased, SlotTaken,
+      if (!credit_reg[slot] && (slot_state[slot*3+:3] inside {SlotReleased, SlotTaken,
                                                               SlotReading, SlotDiscarded})) begin
         orphans++;
       end
@@ -327,9 +331,27 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
 
+  // A release is marked in the slot table a cycle late. The slot must still
+  // be held then, and no pulse may come in that cycle, because the pulse
+  // reads the table without the pending mark.
+  a_mark_held :
+  assert property (@(posedge clk) rst_n && release_mark_valid |->
+      table_state[release_mark_slot*3+:3] == SlotHeld)
+  else $error("tro_flit_store: release mark of slot %0d that is not held", release_mark_slot);
+
+  a_mark_pulse :
+  assert property (@(posedge clk) rst_n && release_mark_valid |-> !release_drop)
+  else $error("tro_flit_store: initialization or timeout pulse with a release mark pending");
+
+  a_mark_state :
+  assert property (@(posedge clk) rst_n |-> slot_state == (release_mark_valid ?
+      (table_state & ~((SLOTS*3)'(7) << (release_mark_slot*3))) |
+      ((SLOTS*3)'(SlotReleased) << (release_mark_slot*3)) : table_state))
+  else $error("tro_flit_store: slot state differs from the table and its release mark");
+
   // The slot the sweep frees is a discarded one
   a_sweep_discarded :
-  assert property (@(posedge clk) rst_n && sweep_go |-> state_reg[sweep_slot*3+:3] == SlotDiscarded)
+  assert property (@(posedge clk) rst_n && sweep_go |-> slot_state[sweep_slot*3+:3] == SlotDiscarded)
   else $error("tro_flit_store: sweep frees slot %0d that is not discarded", sweep_slot);
 
   a_reset_quiet :
@@ -710,7 +732,10 @@ bind tro_flit_store tro_flit_store_chk #(
     .m_rel              (m_rel),
     .bundle_init        (bundle_init),
     .bundle_flush       (bundle_flush),
-    .state_reg          (state_reg),
+    .slot_state         (slot_state),
+    .table_state        (state_reg),
+    .release_mark_valid (release_mark_valid_reg),
+    .release_mark_slot  (release_mark_slot_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),
     .write_slot         (write_slot),

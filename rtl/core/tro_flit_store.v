@@ -612,6 +612,38 @@ module tro_flit_store #(
     end
   end
 
+  // Release marks. The reorder's release choice is combinational from the
+  // commit, so we register the released slot before decoding it to every
+  // slot. In the cycle between the release and its mark, slot_state shows
+  // the slot as released to the table's readers. No pulse falls in that
+  // cycle, because the release is held while a pulse is pending.
+  reg release_mark_valid_reg;
+  reg [SLOT_W-1:0] release_mark_slot_reg;
+  reg [BUNDLE_W-1:0] release_mark_bundle_reg;
+  reg [SLOTS-1:0] release_mark_hot;
+  reg [SLOTS*STATE_W-1:0] slot_state;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_mark_valid_reg  <= 1'b0;
+      release_mark_slot_reg   <= {SLOT_W{1'b0}};
+      release_mark_bundle_reg <= {BUNDLE_W{1'b0}};
+    end else begin
+      release_mark_valid_reg  <= release_load;
+      release_mark_slot_reg   <= release_load_slot;
+      release_mark_bundle_reg <= release_load_bundle;
+    end
+  end
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      release_mark_hot[slot_index] = release_mark_valid_reg &&
+          (release_mark_slot_reg == slot_index[SLOT_W-1:0]);
+      slot_state[slot_index*STATE_W+:STATE_W] = release_mark_hot[slot_index] ?
+          SLOT_RELEASED : state_reg[slot_index*STATE_W+:STATE_W];
+    end
+  end
+
   // Slot table updates
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -639,9 +671,9 @@ module tro_flit_store #(
           end
         end
 
-        if (release_load && (release_load_slot == slot_index[SLOT_W-1:0])) begin
+        if (release_mark_hot[slot_index]) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_RELEASED;
-          out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= release_load_bundle;
+          out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= release_mark_bundle_reg;
         end
 
         if (release_discard && (release_discard_slot == slot_index[SLOT_W-1:0])) begin
@@ -649,14 +681,14 @@ module tro_flit_store #(
         end
 
         if (taken_valid_reg && (taken_slot_reg == slot_index[SLOT_W-1:0]) &&
-            (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED)) begin
+            (slot_state[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED)) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_TAKEN;
         end
 
         for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
           if (read_started[group_index] &&
-              ((state_reg[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) ||
-               (state_reg[slot_index*STATE_W+:STATE_W] == SLOT_TAKEN)) &&
+              ((slot_state[slot_index*STATE_W+:STATE_W] == SLOT_RELEASED) ||
+               (slot_state[slot_index*STATE_W+:STATE_W] == SLOT_TAKEN)) &&
               (read_start_slot[group_index*SLOT_W+:SLOT_W] == slot_index[SLOT_W-1:0])) begin
             state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_READING;
           end
@@ -726,7 +758,7 @@ module tro_flit_store #(
 
   always @(*) begin
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      state = state_reg[slot_index*STATE_W+:STATE_W];
+      state = slot_state[slot_index*STATE_W+:STATE_W];
       orphan_bits[slot_index] = !credit_reg[slot_index] &&
           ((state == SLOT_RELEASED) || (state == SLOT_TAKEN) || (state == SLOT_READING) ||
            (state == SLOT_DISCARDED));
