@@ -58,6 +58,7 @@ module tro_flit_store_chk #(
     input logic [BUNDLES*2*9-1:0] head_slot_reg,
     input logic [BUNDLES*2*4-1:0] head_dest_reg,
     input logic [BUNDLES*2*WINDOW-1:0] win_valid_reg,
+    input logic [BUNDLES*2-1:0] left_valid,
     input logic [BUNDLES*2*WINDOW*9-1:0] win_slot_reg,
     input logic [BUNDLES*2*WINDOW*4-1:0] win_dest_reg,
     input logic [BUNDLES*2-1:0] release_choice,
@@ -249,6 +250,13 @@ module tro_flit_store_chk #(
           (head_dest_reg[stream*4+:4] ==
            win_dest_reg[(stream*WINDOW+int'(head_reg[stream*10+:10])%WINDOW)*4+:4]))))
     else $error("tro_flit_store: stream %0d head copy differs from its window entry", stream);
+
+    // The entry a step left is empty until it is cleared, and it is the one
+    // before the head
+    a_left_empty :
+    assert property (@(posedge clk) rst_n && left_valid[stream] |->
+        !win_valid_reg[stream*WINDOW+(int'(head_reg[stream*10+:10])+WINDOW-1)%WINDOW])
+    else $error("tro_flit_store: stream %0d left entry reads as valid", stream);
 
     a_ahead :
     assert property (@(posedge clk) rst_n |->
@@ -753,7 +761,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .head_valid_reg     (u_reorder.head_valid_reg),
     .head_slot_reg      (u_reorder.head_slot_reg),
     .head_dest_reg      (u_reorder.head_dest_reg),
-    .win_valid_reg      (u_reorder.win_valid_reg),
+    .win_valid_reg      (u_reorder.win_valid),
+    .left_valid         (u_reorder.left_reg),
     .win_slot_reg       (u_reorder.win_slot_reg),
     .win_dest_reg       (u_reorder.win_dest_reg),
     .release_choice     (u_reorder.choice),

@@ -85,6 +85,7 @@ module tro_fs_reorder #(
   reg  [        STREAMS*BSN_W-1:0] ahead_reg;
   reg  [          STREAMS*LOW-1:0] ahead_low_reg;
   reg  [         STREAMS*HIGH-1:0] ahead_high_reg;
+  reg  [              STREAMS-1:0] left_reg;
 
   // Copies of the window entry at each head
   reg  [              STREAMS-1:0] head_valid_reg;
@@ -166,6 +167,21 @@ module tro_fs_reorder #(
     end
   endgenerate
 
+  // The head entry a step leaves is cleared a cycle late, when it is two
+  // entries before the lookahead, so the step does not have to reach every
+  // window entry. Until then the window reads it as empty.
+  wire [STREAMS*WINDOW-1:0] left_hot;
+  wire [STREAMS*WINDOW-1:0] win_valid = win_valid_reg & ~left_hot;
+
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_left
+      for (position = 0; position < WINDOW; position = position + 1) begin : g_entry
+        assign left_hot[stream*WINDOW+position] =
+            left_reg[stream] && ahead_hot[stream*WINDOW+(position+2)%WINDOW];
+      end
+    end
+  endgenerate
+
   // Offer of each stream. Every head is compared with the commit on its own,
   // so a commit that lands on a head is seen without the classification mux.
   // The entry one past the head is read ahead for a step through the one-hot
@@ -189,7 +205,7 @@ module tro_fs_reorder #(
       wire [BSN_W-1:0] head = head_reg[stream*BSN_W+:BSN_W];
       wire [BSN_W-1:0] ahead = ahead_reg[stream*BSN_W+:BSN_W];
       wire [WINDOW-1:0] ahead_row = ahead_hot[stream*WINDOW+:WINDOW];
-      wire [WINDOW-1:0] valid_row = win_valid_reg[stream*WINDOW+:WINDOW];
+      wire [WINDOW-1:0] valid_row = win_valid[stream*WINDOW+:WINDOW];
       wire [WINDOW*SLOT_W-1:0] slot_row = win_slot_reg[stream*WINDOW*SLOT_W+:WINDOW*SLOT_W];
       wire [WINDOW*NODE_W-1:0] dest_row = win_dest_reg[stream*WINDOW*NODE_W+:WINDOW*NODE_W];
       wire own_commit = classify && (commit_stream == STREAM);
@@ -252,7 +268,6 @@ module tro_fs_reorder #(
   reg [NODE_W-1:0] chosen_dest;
   reg [BUNDLE_W-1:0] out_bundle;
   reg route_ok;
-  reg bypass;
 
   integer stream_index;
 
@@ -262,7 +277,6 @@ module tro_fs_reorder #(
     chosen_dest = {NODE_W{1'b0}};
     out_bundle = {BUNDLE_W{1'b0}};
     route_ok = 1'b0;
-    bypass = 1'b0;
     for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
       if (choice[stream_index]) begin
         chosen = chosen | stream_index[STREAM_W-1:0];
@@ -270,7 +284,6 @@ module tro_fs_reorder #(
         chosen_dest = chosen_dest | offer_dest[stream_index*NODE_W+:NODE_W];
         out_bundle = out_bundle | offer_out_bundle[stream_index*BUNDLE_W+:BUNDLE_W];
         route_ok = route_ok | offer_route_ok[stream_index];
-        bypass = bypass | at_head[stream_index];
       end
     end
   end
@@ -343,7 +356,9 @@ module tro_fs_reorder #(
       ahead_low_reg <= {STREAMS{first_ahead_low}};
       ahead_high_reg <= {STREAMS{first_ahead_high}};
       head_valid_reg <= {STREAMS{1'b0}};
+      left_reg <= {STREAMS{1'b0}};
     end else begin
+      left_reg <= stream_step;
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
         if (stream_step[stream_index]) begin
           head_reg[stream_index*BSN_W+:BSN_W] <= ahead_reg[stream_index*BSN_W+:BSN_W];
@@ -357,22 +372,17 @@ module tro_fs_reorder #(
                 (ahead_high_reg[stream_index*HIGH+:HIGH] >> (HIGH - 1));
           end
           head_valid_reg[stream_index] <= commit_next[stream_index] || ahead_valid[stream_index];
-
-          // The head entry is the one before the lookahead
-          if (!at_head[stream_index]) begin
-            for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
-              if (ahead_hot[stream_index*WINDOW+(entry_index+1)%WINDOW]) begin
-                win_valid_reg[stream_index*WINDOW+entry_index] <= 1'b0;
-              end
-            end
-          end
         end else if (at_head[stream_index]) begin
           head_valid_reg[stream_index] <= 1'b1;
         end
       end
+
+      // A commit released straight from the head is written too, and its
+      // entry is cleared with the step's left entry in the next cycle
+      win_valid_reg <= win_valid;
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
         for (entry_index = 0; entry_index < WINDOW; entry_index = entry_index + 1) begin
-          if (commit_write[stream_index] && !(step && bypass) && commit_hot[entry_index]) begin
+          if (commit_write[stream_index] && commit_hot[entry_index]) begin
             win_valid_reg[stream_index*WINDOW+entry_index] <= 1'b1;
           end
         end
