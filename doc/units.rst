@@ -209,7 +209,7 @@ Flit store
 
 ``taken_valid`` pulses with ``taken_slot`` in the cycle a link transmit takes a new flit from the multipath scheduler, and the store marks the slot taken in its table one cycle later. A pulse for output b discards only the released slots of b that are not taken. A taken slot is freed by its read, because the link transmit reads every new flit it has taken. The multipath scheduler hands out nothing for b in the cycle of b's pulse input, so every take for b is marked before the table's pulse, which comes at least one cycle after the input. The store also holds its release to the switch from the input cycle to the table's pulse. The switch drops its queues in the input cycle, so a release in between would leave a slot queued that the table then frees.
 
-The reorder can release a commit in the cycle it is classified, so its release choice is combinational from the commit register. The store registers the released slot and its output bundle, and the slot's table entry turns released one cycle after the release register loads. This keeps the decode of the slot to all 512 entries off the path from the commit. In the first cycle of the release on ``m_rel`` the take mark, the read start and the orphan count see the slot as released through a bypass (``slot_state``). A pulse reads the table without the bypass, which is safe because the release hold keeps every pulse out of a cycle with a pending mark.
+The reorder can release a commit in the cycle it is classified, so its release choice is combinational from the commit register. The store registers the chosen slot with its output bundle, and the slot's table entry turns released (or free, for a flit with no usable route) one cycle after the choice. This keeps the decode of the slot to all 512 entries off the path from the commit. In the cycle between, the free-slot search, the take mark, the read start and the orphan count see the new state through a bypass (``slot_state``). A pulse reads the table without the bypass, which is safe because the release hold keeps every pulse out of a cycle with a pending mark. The reorder clears the window entry that a step leaves one cycle late for the same reason, and reads it as empty until then.
 
 Soft decoding
 ~~~~~~~~~~~~~

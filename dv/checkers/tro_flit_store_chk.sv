@@ -39,6 +39,7 @@ module tro_flit_store_chk #(
     input logic [SLOTS*3-1:0] slot_state,
     input logic [SLOTS*3-1:0] table_state,
     input logic release_mark_valid,
+    input logic release_mark_discard,
     input logic [8:0] release_mark_slot,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
@@ -339,7 +340,7 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
 
-  // A release is marked in the slot table a cycle late. The slot must still
+  // A release or discard is marked in the slot table a cycle late. The slot must still
   // be held then, and no pulse may come in that cycle, because the pulse
   // reads the table without the pending mark.
   a_mark_held :
@@ -354,7 +355,8 @@ module tro_flit_store_chk #(
   a_mark_state :
   assert property (@(posedge clk) rst_n |-> slot_state == (release_mark_valid ?
       (table_state & ~((SLOTS*3)'(7) << (release_mark_slot*3))) |
-      ((SLOTS*3)'(SlotReleased) << (release_mark_slot*3)) : table_state))
+      ((SLOTS*3)'(release_mark_discard ? SlotFree : SlotReleased) << (release_mark_slot*3)) :
+      table_state))
   else $error("tro_flit_store: slot state differs from the table and its release mark");
 
   // The slot the sweep frees is a discarded one
@@ -743,6 +745,7 @@ bind tro_flit_store tro_flit_store_chk #(
     .slot_state         (slot_state),
     .table_state        (state_reg),
     .release_mark_valid (release_mark_valid_reg),
+    .release_mark_discard(release_mark_discard_reg),
     .release_mark_slot  (release_mark_slot_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),

@@ -97,6 +97,7 @@ module tro_flit_store #(
 
   // Slot table
   reg [SLOTS*STATE_W-1:0] state_reg;
+  reg [SLOTS*STATE_W-1:0] slot_state;
   reg [SLOTS*BUNDLE_W-1:0] in_bundle_reg;
   reg [SLOTS-1:0] vc_reg;
   reg [SLOTS-1:0] credit_reg;
@@ -124,7 +125,7 @@ module tro_flit_store #(
     for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
       for (slot_index = 0; slot_index < GROUP_SLOTS; slot_index = slot_index + 1) begin
         free_bits[group_index*GROUP_SLOTS+slot_index] =
-            (state_reg[(slot_index*GROUPS+group_index)*STATE_W+:STATE_W] == SLOT_FREE) &&
+            (slot_state[(slot_index*GROUPS+group_index)*STATE_W+:STATE_W] == SLOT_FREE) &&
             !candidate_hot_reg[group_index*GROUP_SLOTS+slot_index];
       end
     end
@@ -276,8 +277,10 @@ module tro_flit_store #(
   // input, and the slot table discards the bundle's released slots a cycle or
   // two later. No release may reach the switch in between, or the switch
   // would queue a slot that the table then frees, so we hold the release
-  // from the input pulse to the table's pulse.
-  wire release_hold = (|pending_init_next) || (|pending_flush_next) || pulse_go;
+  // from the input pulse to the table's pulse. A bit that pulse_go clears
+  // needs no term of its own, because pulse_go holds the release by itself,
+  // so the hold is taken from the pending flop and not from the next bits.
+  wire release_hold = (|bundle_init) || (|bundle_flush) || pending || pulse_go;
 
   // The credit unit takes the initialization from flops of its own, one per
   // bundle, because pulse_go and pulse_bundle also drive every slot of the
@@ -613,24 +616,27 @@ module tro_flit_store #(
   end
 
   // Release marks. The reorder's release choice is combinational from the
-  // commit, so we register the released slot before decoding it to every
-  // slot. In the cycle between the release and its mark, slot_state shows
-  // the slot as released to the table's readers. No pulse falls in that
-  // cycle, because the release is held while a pulse is pending.
+  // commit, so we register the released or discarded slot before decoding
+  // it to every slot. In the cycle between the choice and its mark,
+  // slot_state shows the slot's new state to the table's readers. No pulse
+  // falls in that cycle, because the release is held while a pulse is
+  // pending.
   reg release_mark_valid_reg;
+  reg release_mark_discard_reg;
   reg [SLOT_W-1:0] release_mark_slot_reg;
   reg [BUNDLE_W-1:0] release_mark_bundle_reg;
   reg [SLOTS-1:0] release_mark_hot;
-  reg [SLOTS*STATE_W-1:0] slot_state;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_mark_valid_reg  <= 1'b0;
-      release_mark_slot_reg   <= {SLOT_W{1'b0}};
+      release_mark_valid_reg <= 1'b0;
+      release_mark_discard_reg <= 1'b0;
+      release_mark_slot_reg <= {SLOT_W{1'b0}};
       release_mark_bundle_reg <= {BUNDLE_W{1'b0}};
     end else begin
-      release_mark_valid_reg  <= release_load;
-      release_mark_slot_reg   <= release_load_slot;
+      release_mark_valid_reg <= release_load || release_discard;
+      release_mark_discard_reg <= release_discard;
+      release_mark_slot_reg <= release_discard ? release_discard_slot : release_load_slot;
       release_mark_bundle_reg <= release_load_bundle;
     end
   end
@@ -639,8 +645,13 @@ module tro_flit_store #(
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       release_mark_hot[slot_index] = release_mark_valid_reg &&
           (release_mark_slot_reg == slot_index[SLOT_W-1:0]);
-      slot_state[slot_index*STATE_W+:STATE_W] = release_mark_hot[slot_index] ?
-          SLOT_RELEASED : state_reg[slot_index*STATE_W+:STATE_W];
+      if (!release_mark_hot[slot_index]) begin
+        slot_state[slot_index*STATE_W+:STATE_W] = state_reg[slot_index*STATE_W+:STATE_W];
+      end else if (release_mark_discard_reg) begin
+        slot_state[slot_index*STATE_W+:STATE_W] = SLOT_FREE;
+      end else begin
+        slot_state[slot_index*STATE_W+:STATE_W] = SLOT_RELEASED;
+      end
     end
   end
 
@@ -671,12 +682,12 @@ module tro_flit_store #(
           end
         end
 
-        if (release_mark_hot[slot_index]) begin
+        if (release_mark_hot[slot_index] && !release_mark_discard_reg) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_RELEASED;
           out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= release_mark_bundle_reg;
         end
 
-        if (release_discard && (release_discard_slot == slot_index[SLOT_W-1:0])) begin
+        if (release_mark_hot[slot_index] && release_mark_discard_reg) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
         end
 
