@@ -352,6 +352,34 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && release_mark_valid |-> !release_drop)
   else $error("tro_flit_store: initialization or timeout pulse with a release mark pending");
 
+  // Initialization and timeout inputs still waiting for the table's pulse
+  logic [BUNDLES-1:0] init_waiting_reg;
+  logic [BUNDLES-1:0] flush_waiting_reg;
+
+  always_ff @(posedge clk) begin
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      if (!rst_n) begin
+        init_waiting_reg[bundle]  <= 1'b0;
+        flush_waiting_reg[bundle] <= 1'b0;
+      end else begin
+        if (release_drop && (int'(release_init_bundle) == bundle)) begin
+          if (release_init) init_waiting_reg[bundle] <= 1'b0;
+          else flush_waiting_reg[bundle] <= 1'b0;
+        end
+        if (bundle_init[bundle]) init_waiting_reg[bundle] <= 1'b1;
+        if (bundle_flush[bundle]) flush_waiting_reg[bundle] <= 1'b1;
+      end
+    end
+  end
+
+  // The switch drops its queues in the input cycle, so nothing may be
+  // released or discarded from then until the table's pulse
+  a_release_held :
+  assert property (@(posedge clk) rst_n &&
+      ((|bundle_init) || (|bundle_flush) || (|init_waiting_reg) || (|flush_waiting_reg)) |->
+      !release_step)
+  else $error("tro_flit_store: release between an initialization or timeout input and its pulse");
+
   a_mark_state :
   assert property (@(posedge clk) rst_n |-> slot_state == (release_mark_valid ?
       (table_state & ~((SLOTS*3)'(7) << (release_mark_slot*3))) |
