@@ -36,7 +36,11 @@ module tro_flit_store_chk #(
     input logic [BUNDLES-1:0] bundle_flush,
 
     // Internal state
-    input logic [SLOTS*3-1:0] state_reg,
+    input logic [SLOTS*3-1:0] slot_state,
+    input logic [SLOTS*3-1:0] table_state,
+    input logic release_mark_valid,
+    input logic release_mark_discard,
+    input logic [8:0] release_mark_slot,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
     input logic [8:0] write_slot,
@@ -55,6 +59,7 @@ module tro_flit_store_chk #(
     input logic [BUNDLES*2*9-1:0] head_slot_reg,
     input logic [BUNDLES*2*4-1:0] head_dest_reg,
     input logic [BUNDLES*2*WINDOW-1:0] win_valid_reg,
+    input logic [BUNDLES*2-1:0] left_valid,
     input logic [BUNDLES*2*WINDOW*9-1:0] win_slot_reg,
     input logic [BUNDLES*2*WINDOW*4-1:0] win_dest_reg,
     input logic [BUNDLES*2-1:0] release_choice,
@@ -79,6 +84,7 @@ module tro_flit_store_chk #(
   localparam int STREAMS = BUNDLES * 2;
   localparam int POOL = SLOTS - WRITERS;
   localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotHeld = 3'd2;
   localparam logic [2:0] SlotReleased = 3'd3;
   localparam logic [2:0] SlotReading = 3'd4;
   localparam logic [2:0] SlotDiscarded = 3'd5;
@@ -98,7 +104,7 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: write slot %0d out of range", s_wr_slot);
 
   a_wr_slot_free :
-  assert property (@(posedge clk) rst_n && write_go |-> state_reg[write_slot*3+:3] == SlotFree)
+  assert property (@(posedge clk) rst_n && write_go |-> slot_state[write_slot*3+:3] == SlotFree)
   else $error("tro_flit_store: slot %0d given to a write while owned", write_slot);
 
   a_write_grant_follows :
@@ -169,29 +175,29 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: release withdrawn or changed before ready");
 
   a_rel_slot_released :
-  assert property (@(posedge clk) rst_n && m_rel_valid |-> state_reg[m_rel[8:0]*3+:3] == SlotReleased)
+  assert property (@(posedge clk) rst_n && m_rel_valid |-> slot_state[m_rel[8:0]*3+:3] == SlotReleased)
   else $error("tro_flit_store: release of slot %0d that is not in the released state", m_rel[8:0]);
 
   // A link transmit takes only released slots
   a_taken_released :
-  assert property (@(posedge clk) rst_n && taken_valid |-> state_reg[taken_slot*3+:3] == SlotReleased)
+  assert property (@(posedge clk) rst_n && taken_valid |-> slot_state[taken_slot*3+:3] == SlotReleased)
   else $error("tro_flit_store: slot %0d taken while not released", $sampled(taken_slot));
 
   // Reads only of released or taken slots, writes only into free candidates
   for (genvar group = 0; group < 2; group++) begin : g_owner
     a_read_owned :
     assert property (@(posedge clk) rst_n && read_go[group] |->
-        state_reg[read_slot[group*9+:9]*3+:3] inside {SlotReleased, SlotTaken})
+        slot_state[read_slot[group*9+:9]*3+:3] inside {SlotReleased, SlotTaken})
     else
       $error(
           "tro_flit_store: read of slot %0d that was not released (state %0d)",
           $sampled(read_slot[group*9+:9]),
-          $sampled(state_reg[read_slot[group*9+:9]*3+:3])
+          $sampled(slot_state[read_slot[group*9+:9]*3+:3])
       );
 
     a_candidate_free :
     assert property (@(posedge clk) rst_n && candidate_valid_reg[group] |->
-        state_reg[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
+        slot_state[{candidate_addr_reg[group*ADDR_W+:ADDR_W], group[0]}*3+:3] == SlotFree)
     else $error("tro_flit_store: free-slot candidate of group %0d is owned", group);
 
     a_candidate_hot :
@@ -246,6 +252,13 @@ module tro_flit_store_chk #(
            win_dest_reg[(stream*WINDOW+int'(head_reg[stream*10+:10])%WINDOW)*4+:4]))))
     else $error("tro_flit_store: stream %0d head copy differs from its window entry", stream);
 
+    // The entry a step left is empty until it is cleared, and it is the one
+    // before the head
+    a_left_empty :
+    assert property (@(posedge clk) rst_n && left_valid[stream] |->
+        !win_valid_reg[stream*WINDOW+(int'(head_reg[stream*10+:10])+WINDOW-1)%WINDOW])
+    else $error("tro_flit_store: stream %0d left entry reads as valid", stream);
+
     a_ahead :
     assert property (@(posedge clk) rst_n |->
         (ahead_reg[stream*10+:10] == head_reg[stream*10+:10] + 10'd1) &&
@@ -271,7 +284,7 @@ module tro_flit_store_chk #(
       outstanding_sum += int'(outstanding_reg[stream*10+:10]);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!credit_reg[slot] && (state_reg[slot*3+:3] inside {SlotReleased, SlotTaken,
+      if (!credit_reg[slot] && (slot_state[slot*3+:3] inside {SlotReleased, SlotTaken,
                                                               SlotReading, SlotDiscarded})) begin
         orphans++;
       end
@@ -327,9 +340,56 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
 
+  // A release or discard is marked in the slot table a cycle late. The slot must still
+  // be held then, and no pulse may come in that cycle, because the pulse
+  // reads the table without the pending mark.
+  a_mark_held :
+  assert property (@(posedge clk) rst_n && release_mark_valid |->
+      table_state[release_mark_slot*3+:3] == SlotHeld)
+  else $error("tro_flit_store: release mark of slot %0d that is not held", release_mark_slot);
+
+  a_mark_pulse :
+  assert property (@(posedge clk) rst_n && release_mark_valid |-> !release_drop)
+  else $error("tro_flit_store: initialization or timeout pulse with a release mark pending");
+
+  // Initialization and timeout inputs still waiting for the table's pulse
+  logic [BUNDLES-1:0] init_waiting_reg;
+  logic [BUNDLES-1:0] flush_waiting_reg;
+
+  always_ff @(posedge clk) begin
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      if (!rst_n) begin
+        init_waiting_reg[bundle]  <= 1'b0;
+        flush_waiting_reg[bundle] <= 1'b0;
+      end else begin
+        if (release_drop && (int'(release_init_bundle) == bundle)) begin
+          if (release_init) init_waiting_reg[bundle] <= 1'b0;
+          else flush_waiting_reg[bundle] <= 1'b0;
+        end
+        if (bundle_init[bundle]) init_waiting_reg[bundle] <= 1'b1;
+        if (bundle_flush[bundle]) flush_waiting_reg[bundle] <= 1'b1;
+      end
+    end
+  end
+
+  // The switch drops its queues in the input cycle, so nothing may be
+  // released or discarded from then until the table's pulse
+  a_release_held :
+  assert property (@(posedge clk) rst_n &&
+      ((|bundle_init) || (|bundle_flush) || (|init_waiting_reg) || (|flush_waiting_reg)) |->
+      !release_step)
+  else $error("tro_flit_store: release between an initialization or timeout input and its pulse");
+
+  a_mark_state :
+  assert property (@(posedge clk) rst_n |-> slot_state == (release_mark_valid ?
+      (table_state & ~((SLOTS*3)'(7) << (release_mark_slot*3))) |
+      ((SLOTS*3)'(release_mark_discard ? SlotFree : SlotReleased) << (release_mark_slot*3)) :
+      table_state))
+  else $error("tro_flit_store: slot state differs from the table and its release mark");
+
   // The slot the sweep frees is a discarded one
   a_sweep_discarded :
-  assert property (@(posedge clk) rst_n && sweep_go |-> state_reg[sweep_slot*3+:3] == SlotDiscarded)
+  assert property (@(posedge clk) rst_n && sweep_go |-> slot_state[sweep_slot*3+:3] == SlotDiscarded)
   else $error("tro_flit_store: sweep frees slot %0d that is not discarded", sweep_slot);
 
   a_reset_quiet :
@@ -710,7 +770,11 @@ bind tro_flit_store tro_flit_store_chk #(
     .m_rel              (m_rel),
     .bundle_init        (bundle_init),
     .bundle_flush       (bundle_flush),
-    .state_reg          (state_reg),
+    .slot_state         (slot_state),
+    .table_state        (state_reg),
+    .release_mark_valid (release_mark_valid_reg),
+    .release_mark_discard(release_mark_discard_reg),
+    .release_mark_slot  (release_mark_slot_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),
     .write_slot         (write_slot),
@@ -728,7 +792,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .head_valid_reg     (u_reorder.head_valid_reg),
     .head_slot_reg      (u_reorder.head_slot_reg),
     .head_dest_reg      (u_reorder.head_dest_reg),
-    .win_valid_reg      (u_reorder.win_valid_reg),
+    .win_valid_reg      (u_reorder.win_valid),
+    .left_valid         (u_reorder.left_reg),
     .win_slot_reg       (u_reorder.win_slot_reg),
     .win_dest_reg       (u_reorder.win_dest_reg),
     .release_choice     (u_reorder.choice),
