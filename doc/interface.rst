@@ -808,7 +808,8 @@ zero.
      - Restart exchange request on this path
    * - ``RESTART_ACK``
      - 512 + 45
-     - Restart request of the partner accepted on this path
+     - Restart request of the partner accepted on this path, for the epoch
+       in the record of the path's position
    * - ``INIT_REQ``
      - 512 + 46
      - Bundle initialization request
@@ -819,9 +820,11 @@ zero.
      - 512 + 48
      - Transmit epoch of the sending path, equal to the header's
 
-A position whose path is not up at the receiver has ``REC_VALID`` zero and
-the rest of its record zero. Bit 0 of a map is always zero, since the base is
-by definition not received.
+A position whose path at the receiver has not accepted a restart request of
+the partner, or is DOWN, has ``REC_VALID`` zero and the rest of its record
+zero. From the accept on, the record carries the accepted epoch, so it also
+tells the partner which request a ``RESTART_ACK`` answers. Bit 0 of a map is
+always zero, since the base is by definition not received.
 
 Link protocol
 -------------
@@ -1162,20 +1165,48 @@ only.
    mismatch the path goes DOWN, the mismatch is counted and raises an
    interrupt. On a match the end takes ``EPOCH`` as the receive epoch, clears
    the receive window with base 0, and sets ``RESTART_ACK`` in its control
-   flits on the path.
-3. An end that sees ``RESTART_ACK`` clears ``RESTART_REQ`` and the
-   ``RESTART`` flag, but keeps sending ``RESTART_ACK`` while the partner
-   shows ``RESTART``.
-4. An end that has accepted the partner's request, has seen its
-   ``RESTART_ACK``, and then receives a flit on the path with ``RESTART``
-   clear for that position, finishes. The flit that carries ``RESTART_ACK``
-   with ``RESTART`` already clear finishes it by itself. Its transmit state becomes UP and its
-   first data flit uses PSN 0.
+   flits on the path. If the end had already accepted a request of the other
+   epoch in this exchange, the partner has gone DOWN since and lost the
+   end's epoch. The end then forgets the answer it has seen (step 3) and
+   sets ``RESTART_REQ`` and the ``RESTART`` flag again, unless the same flit
+   carries a new answer.
+3. An end sees the partner's answer on a hard-decoded control flit of the
+   path with ``RESTART_ACK`` set, whose record for the path's own position
+   is present and carries the end's new transmit epoch. It then clears
+   ``RESTART_REQ`` and the ``RESTART`` flag, but keeps sending
+   ``RESTART_ACK`` while the partner shows ``RESTART``.
+4. An end that has accepted the partner's request, has seen its answer,
+   and then receives a flit on the path with ``RESTART`` clear for that
+   position, finishes. The flit that carries the answer with ``RESTART``
+   already clear finishes it by itself. Its transmit state becomes UP and
+   its first data flit uses PSN 0.
 
 A path that has finished and then receives, on that path, a link-state word
 with ``RESTART`` set for its own position goes DOWN and starts again. Since
 the partner clears the flag before the path finishes, such a word always
 belongs to a new restart.
+
+``RESTART_ACK`` carries no epoch of its own, and an end keeps sending it
+while the partner shows ``RESTART``, which a partner that went DOWN and came
+back shows again. A ``RESTART_ACK`` sent for the previous request can thus
+reach the new exchange, and an end that took it would stop requesting before
+the partner had taken the new epoch. The record of the path's position
+tells the two apart, because it carries the epoch that the partner accepted
+and the new epoch is the previous one inverted. A ``RESTART_ACK`` whose
+record is missing or carries the other epoch is ignored, and the end goes on
+requesting. The record follows the accept a cycle after ``RESTART_ACK``
+does, so the first control flit after an accept can carry ``RESTART_ACK``
+without it. That flit is ignored and the next one is taken.
+
+For example, end A of a path went DOWN at cycle 1,000 while the partner,
+end B, still answered A's request of epoch 0, with flights of 240 cycles,
+``RESTART_HOLDOFF`` at 260, ``SILENCE_LIMIT`` at 1,023 and a PHY power-up
+of 20 cycles. A is powered again by cycle 1,280 and locks from cycle 2,305
+at the earliest, after two markers. B's silence timer last restarted at cycle 1,240 and takes its path
+DOWN at 2,263, so the control flits that B sends from 2,065 to 2,263 reach
+A in its new exchange of epoch 1. Each carries ``RESTART_ACK`` with the
+record epoch 0 and is ignored. With the defaults (1,024 and 512) no such
+flit reaches A at all.
 
 Bundle initialization exchange
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

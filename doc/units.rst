@@ -135,7 +135,7 @@ Path manager modules
    * - Module
      - Contents
    * - ``tro_pm_restart``
-     - One per path. The PHY power handshake with its rise and fall timeouts, the restart exchange while WAKING (accept, mismatch, RESTART_ACK seen, finish), the transmit and receive epochs, ``tx_enable``, ``rx_enable`` and the receive silence timer. It takes the path's next state back from the state machine.
+     - One per path. The PHY power handshake with its rise and fall timeouts, the restart exchange while WAKING (accept, mismatch, an answer seen with the record of the new epoch, a second request after the partner restarted, finish), the transmit and receive epochs, ``tx_enable``, ``rx_enable`` and the receive silence timer. It takes the path's next state back from the state machine.
    * - ``tro_pm_bundle``
      - The bundle initialization exchange (requesting, answering and the 1,024-cycle guard), the bundle timeout with its ``bundle_flush`` and ``bundle_init`` pulses, ``bundle_running``, the wake of every parked path when a bundle loses its last usable path, and the usable and parked positions per bundle.
    * - ``tro_pm_link_state``
@@ -161,7 +161,7 @@ Link receive raises ``m_wr_req`` in the cycle after beat 0 of a data frame, or i
 
 Each taken hard-decoded flit gives, in one cycle and from registers:
 
-* ``m_ls_valid`` with the link-state word (``PSN_LOW`` included) and ``m_ctl_valid`` with the control info slot (payload bits 512 to 1023) of a control flit, whatever its epoch,
+* ``m_ls_valid`` with the link-state word (``PSN_LOW`` included) and ``m_ctl_valid`` with the control info slot (payload bits 512 to 1023) of a control flit, whatever its epoch, together with ``m_ctl_rec_valid`` (the four ``REC_VALID`` bits) and the records on ``m_ack_rec``, so that the restart exchange can match ``RESTART_ACK`` with the record of its own position,
 * with ``rx_enable`` high and the flit's epoch equal to ``rx_epoch``: ``m_ack_valid`` for the record in its header (one position), or for every record with ``REC_VALID`` in a control flit; ``m_credit_valid`` for the header's credit VC, or both VCs from a control flit; ``m_rx_health_valid`` with ``RX_HEALTH``.
 
 An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit map of PSNs base + i and a 64-bit mask of the map bits the flit carried: eight bits at 8 * ``ACK_CHUNK`` for a header, all 64 for a control flit. Bits outside the mask are zero. The credit counts and records are passed as they arrived. The path manager qualifies credits (``credit_take`` and ``credit_load``) one cycle later, from registers, and the top delays the credits by one cycle and gates them on their way to the switch.
