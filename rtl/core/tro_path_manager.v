@@ -67,6 +67,7 @@ module tro_path_manager #(
     input wire [   PATHS*`TRO_POSITIONS-1:0] rx_health_in,
     input wire [                  PATHS-1:0] ctl_valid,
     input wire [      PATHS*`TRO_SLOT_W-1:0] ctl_info_in,
+    input wire [   PATHS*`TRO_POSITIONS-1:0] ctl_rec_valid,
 
     // Drain status from the paths
     input wire [  PATHS-1:0] window_empty,
@@ -328,6 +329,21 @@ module tro_path_manager #(
       wire restart_req_now;
       wire restart_ack_now;
 
+      // Record of this path's position in its own control flit
+      reg ctl_record_valid;
+      reg ctl_record_epoch;
+      integer r;
+      always @* begin
+        ctl_record_valid = 1'b0;
+        ctl_record_epoch = 1'b0;
+        for (r = 0; r < `TRO_POSITIONS; r = r + 1) begin
+          if (position == r[`TRO_POSITION_W-1:0]) begin
+            ctl_record_valid = ctl_rec_valid[gp*`TRO_POSITIONS+r];
+            ctl_record_epoch = ack_rec[(gp*`TRO_POSITIONS+r)*REC_W+`TRO_REC_EPOCH];
+          end
+        end
+      end
+
       tro_pm_restart restart (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -346,6 +362,8 @@ module tro_path_manager #(
           .ls_word          (word),
           .ctl_valid        (ctl_valid[gp]),
           .ctl_info         (ctl),
+          .ctl_record_valid (ctl_record_valid),
+          .ctl_record_epoch (ctl_record_epoch),
           .view_restart     (view_index_restart),
           .rise_expired     (rise_expired),
           .silence_expired  (silence_expired),

@@ -33,6 +33,8 @@ module tro_pm_restart (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `TRO_SLOT_W-1:0] ctl_info,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                         ctl_record_valid,
+    input  wire                         ctl_record_epoch,
     input  wire                         view_restart,
 
     // Faults and the end of the exchange
@@ -80,20 +82,29 @@ module tro_pm_restart (
   // last block that passed the hard flit check.
   assign silence_expired = lock && silence_reg >= cfg_silence_limit;
 
-  // Restart exchange
+  // Restart exchange. The partner goes on sending RESTART_ACK for a request
+  // of ours that it accepted before our last DOWN, so an answer counts only
+  // when the flit's record for our position carries our new epoch.
   wire ctl_restart_req = ctl_valid && ctl_info[`TRO_CTL_RESTART_REQ];
-  wire ctl_restart_ack = ctl_valid && ctl_info[`TRO_CTL_RESTART_ACK];
+  wire ctl_restart_ack = ctl_valid && ctl_info[`TRO_CTL_RESTART_ACK] && ctl_record_valid
+      && ctl_record_epoch == tx_epoch_reg;
   wire ctl_match = ctl_info[`TRO_CTL_BUNDLE] == bundle && ctl_info[`TRO_CTL_POSITION] == position;
   wire accept = waking && ctl_restart_req && ctl_match;
   wire seen_ack = waking && ctl_restart_ack;
 
+  // A request of the other epoch after an accept means the partner went DOWN
+  // since and lost our epoch, so its earlier answer no longer counts and we
+  // ask again. An answer in the same flit still counts.
+  wire partner_restarted = accept && accepted_reg && ctl_info[`TRO_CTL_EPOCH] != rx_epoch_reg;
+  wire answered = seen_ack || (acked_reg && !partner_restarted);
+
   assign word_restart = ls_valid && ls_word[position*`TRO_LS_PATH_W+`TRO_LS_RESTART];
   assign mismatch = waking && ctl_restart_req && !ctl_match;
-  assign finish = waking && (accepted_reg || accept) && (acked_reg || seen_ack)
-      && ls_valid && !word_restart && !mismatch;
+  assign finish = waking && (accepted_reg || accept) && answered && ls_valid && !word_restart
+      && !mismatch;
 
   wire next_accepted = next_powered && (accepted_reg || accept);
-  wire next_acked = next_powered && (acked_reg || seen_ack);
+  wire next_acked = next_powered && answered;
 
   always @(posedge clk) begin
     if (!rst_n) begin

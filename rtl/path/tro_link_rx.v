@@ -56,6 +56,7 @@ module tro_link_rx (
     output wire [           `TRO_POSITIONS-1:0] m_rx_health,
     output wire                                 m_ctl_valid,
     output wire [              `TRO_SLOT_W-1:0] m_ctl_info,
+    output wire [           `TRO_POSITIONS-1:0] m_ctl_rec_valid,
 
     // Receive window offered to the bundle's transmitters
     output wire [`TRO_WIN_W-1:0] window,
@@ -408,6 +409,21 @@ module tro_link_rx (
     end
   endgenerate
 
+  // Records present in a control flit, whatever its epoch. The restart
+  // exchange reads them to match RESTART_ACK with its request.
+  reg [`TRO_POSITIONS-1:0] ctl_rec_valid_reg;
+
+  always @(posedge clk) begin
+    if (res1_valid_reg && res1_control) begin
+      ctl_rec_valid_reg <= {
+        ctl_records_reg[3*REC_FIELDS_W+REC_VALID],
+        ctl_records_reg[2*REC_FIELDS_W+REC_VALID],
+        ctl_records_reg[1*REC_FIELDS_W+REC_VALID],
+        ctl_records_reg[REC_VALID]
+      };
+    end
+  end
+
   always @(posedge clk) begin
     if (res1_valid_reg) begin
       res2_entry_reg <= res1_entry_reg;
@@ -437,6 +453,7 @@ module tro_link_rx (
   assign m_ls_word = check_link_state;
   assign m_ctl_valid = taken_now && res2_control_reg;
   assign m_ctl_info = ctl_info_reg;
+  assign m_ctl_rec_valid = ctl_rec_valid_reg;
   assign m_ack_valid = ack_pre_reg & {`TRO_POSITIONS{taken_now}};
   assign m_ack_rec = ack_rec_reg;
   assign m_credit_valid = credit_pre_reg & {`TRO_VCS{taken_now}};

@@ -88,6 +88,7 @@ module tro_path #(
     output wire [           `TRO_POSITIONS-1:0] rx_health_rx,
     output wire                                 ctl_valid,
     output wire [              `TRO_SLOT_W-1:0] ctl_info_rx,
+    output wire [           `TRO_POSITIONS-1:0] ctl_rec_valid,
     output wire [               `TRO_WIN_W-1:0] window,
 
     // ACK records for this path from every link receive
@@ -304,6 +305,7 @@ module tro_path #(
       .m_rx_health       (rx_health_rx),
       .m_ctl_valid       (ctl_valid),
       .m_ctl_info        (ctl_info_rx),
+      .m_ctl_rec_valid   (ctl_rec_valid),
       .window            (window),
       .stat_crc_error    (stat_crc_error),
       .stat_nak_sent     (stat_nak_sent),

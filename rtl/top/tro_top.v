@@ -140,6 +140,7 @@ module tro_top #(
   wire [PATHS*`TRO_POSITIONS-1:0] rx_health_rx;
   wire [PATHS-1:0] ctl_valid;
   wire [PATHS*`TRO_SLOT_W-1:0] ctl_info_rx;
+  wire [PATHS*`TRO_POSITIONS-1:0] ctl_rec_valid;
   wire [PATHS*`TRO_WIN_W-1:0] window;
 
   // Escalation copies
@@ -436,6 +437,7 @@ module tro_top #(
           .rx_health_rx(rx_health_rx[gp*`TRO_POSITIONS+:`TRO_POSITIONS]),
           .ctl_valid(ctl_valid[gp]),
           .ctl_info_rx(ctl_info_rx[gp*`TRO_SLOT_W+:`TRO_SLOT_W]),
+          .ctl_rec_valid(ctl_rec_valid[gp*`TRO_POSITIONS+:`TRO_POSITIONS]),
           .window(window[gp*`TRO_WIN_W+:`TRO_WIN_W]),
           .s_ack_valid(ack_in_valid),
           .s_ack_rec(ack_in_rec),
@@ -762,6 +764,7 @@ module tro_top #(
       .rx_health_in           (rx_health_rx),
       .ctl_valid              (ctl_valid),
       .ctl_info_in            (ctl_info_rx),
+      .ctl_rec_valid          (ctl_rec_valid),
       .window_empty           (window_empty),
       .entries_free           (entries_free),
       .pending_count          (pending_count),

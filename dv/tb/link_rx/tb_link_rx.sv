@@ -74,6 +74,7 @@ module tb_link_rx;
   logic [`TRO_POSITIONS-1:0] m_rx_health;
   logic m_ctl_valid;
   logic [`TRO_SLOT_W-1:0] m_ctl_info;
+  logic [`TRO_POSITIONS-1:0] m_ctl_rec_valid;
   logic [`TRO_WIN_W-1:0] window;
   logic stat_crc_error;
   logic stat_nak_sent;
@@ -124,6 +125,7 @@ module tb_link_rx;
       .m_rx_health       (m_rx_health),
       .m_ctl_valid       (m_ctl_valid),
       .m_ctl_info        (m_ctl_info),
+      .m_ctl_rec_valid   (m_ctl_rec_valid),
       .window            (window),
       .stat_crc_error    (stat_crc_error),
       .stat_nak_sent     (stat_nak_sent),
