@@ -1205,6 +1205,12 @@ module tro_link_partner_bfm
       return;
     end
     if (!rx_accepted[p] || rx_epoch[p] != info[`TRO_CTL_EPOCH]) begin
+      // The other epoch after an accept: the block restarted since it was
+      // answered here and lost this end's epoch, so this end asks again
+      if (rx_accepted[p] && mode[p] == MODE_RESTART) begin
+        restart_seen_ack[p] = 1'b0;
+        restart_req[p] = 1'b1;
+      end
       rx_accepted[p] = 1'b1;
       rx_epoch[p] = info[`TRO_CTL_EPOCH];
       clear_receive_window(p);
@@ -1362,7 +1368,11 @@ module tro_link_partner_bfm
       end
       rx_control_next[p]  = info[`TRO_CTL_NEXT_PSN];
       rx_control_valid[p] = 1'b1;
-      if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART) begin
+      // An answer counts only with this path's record of the new epoch,
+      // because the block keeps answering a request from before a down
+      if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART &&
+          content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_VALID] &&
+          content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_EPOCH] == epoch_tx[p]) begin
         restart_seen_ack[p] = 1'b1;
         restart_req[p] = 1'b0;
       end
@@ -1861,6 +1871,11 @@ module tro_link_partner_bfm
   task automatic force_restart(input int p);
     if (mode[p] == MODE_UP) go_down(p);
   endtask
+
+  // The block's request is taken, but not yet its RESTART_ACK
+  function automatic bit restart_answering(input int p);
+    return mode[p] == MODE_RESTART && rx_accepted[p] && !restart_seen_ack[p];
+  endfunction
 
   // The block's RESTART_ACK is taken, but no word with RESTART clear yet
   function automatic bit restart_half_done(input int p);

@@ -34,6 +34,9 @@ module tro_path_manager_chk #(
     input logic [                     PATHS-1:0] phy_pwr_ack,
     input logic [                     PATHS-1:0] ls_valid,
     input logic [                     PATHS-1:0] ctl_valid,
+    input logic [         PATHS*`TRO_SLOT_W-1:0] ctl_info_in,
+    input logic [      PATHS*`TRO_POSITIONS-1:0] ctl_rec_valid,
+    input logic [PATHS*`TRO_POSITIONS*`TRO_REC_W-1:0] ack_rec,
     input logic [                   PATHS*3-1:0] pending_count,
     input logic [       PATHS*`TRO_PSTATE_W-1:0] path_state,
     input logic [       PATHS*`TRO_WEIGHT_W-1:0] path_weight,
@@ -311,6 +314,25 @@ module tro_path_manager_chk #(
       a_restart_ack_accepted :
       assert property (@(posedge clk) after_reset && info[`TRO_CTL_RESTART_ACK] |-> rx_enable[gp]);
 
+      // The request ends in WAKING only on an answer to it: RESTART_ACK in a
+      // control flit of the path whose record for the path's position
+      // carries the transmit epoch
+      wire answer_now = ctl_valid[gp] && ctl_info_in[gp*`TRO_SLOT_W+`TRO_CTL_RESTART_ACK]
+          && ctl_rec_valid[gp*`TRO_POSITIONS+position]
+          && ack_rec[(gp*`TRO_POSITIONS+position)*`TRO_REC_W+`TRO_REC_EPOCH] == tx_epoch[gp];
+      logic answer_prev;
+      logic request_prev;
+      always_ff @(posedge clk) begin
+        answer_prev  <= answer_now;
+        request_prev <= info[`TRO_CTL_RESTART_REQ];
+      end
+
+      a_request_ends_on_answer :
+      assert property (@(posedge clk) after_reset && was_settled && was_waking && request_prev
+          && !info[`TRO_CTL_RESTART_REQ] && !down |-> answer_prev)
+      else $error("path_manager: path %0d stopped requesting without an answer for epoch %0d", gp,
+                  tx_epoch[gp]);
+
       a_tx_state :
       assert property (@(posedge clk) after_reset |->
           (usable ? own_tx == `TRO_TX_UP
@@ -449,6 +471,9 @@ bind tro_path_manager tro_path_manager_chk #(
     .phy_pwr_ack      (phy_pwr_ack),
     .ls_valid         (ls_valid),
     .ctl_valid        (ctl_valid),
+    .ctl_info_in      (ctl_info_in),
+    .ctl_rec_valid    (ctl_rec_valid),
+    .ack_rec          (ack_rec),
     .pending_count    (pending_count),
     .path_state       (path_state),
     .path_weight      (path_weight),
