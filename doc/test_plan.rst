@@ -96,7 +96,7 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
-   * - Closure tests at the top (``top_link`` seeds 80 to 95)
+   * - Closure tests at the top (``top_link`` seeds 80 to 97)
      - runs
      - Soft commits across a bundle stop, receive silence both ways,
        link-state words withheld across many counter steps, wakes asked
@@ -320,7 +320,10 @@ A monitor bound to the soft flit check records every slot grant and commit
 with the bundle state, and flags any soft-decoded flit kept although its
 bundle stopped running between its grant and its commit. The line model can
 be muted, so that a path keeps its markers (and lock) but carries only zero
-blocks, which fail the CRC.
+blocks, which fail the CRC. A partner path can also be held deaf, locked but
+receiving no beat, as a PHY behaves whose far end has powered down, and can
+be made to drop its lock. A block path can be held deaf too, and then finds
+no lock.
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +456,27 @@ blocks, which fail the CRC.
        new request. The partner must go down on its lock loss, both ends must
        run a new exchange and the bundle must be up within 12,000 cycles,
        with nothing lost or duplicated.
+   * - 96
+     - ``closure_stale_restart_ack``
+     - As seed 95 up to the second disable, but the partner's path keeps
+       its lock and hears nothing, and its silence limit is lifted, so it
+       goes on answering the block's old request. The block comes back with
+       the other epoch and must take at least one control flit with that
+       ``RESTART_ACK`` while WAKING. The partner then loses its lock. The
+       bundle must be up within 6,000 cycles of that, after exactly one
+       more restart at the partner, with matching epochs in both directions,
+       no further DOWN of path 0 and no flit taken as old epoch. The path
+       manager's checker fails if the block stops requesting on an answer
+       whose record lacks its epoch.
+   * - 97
+     - ``closure_restart_after_answer``
+     - Path 0 is disabled and enabled again with the block deaf until the
+       partner has taken its request, then the partner deaf while the block
+       takes the partner's request and ``RESTART_ACK``. The block must have
+       stopped requesting while the partner still shows ``RESTART``. The
+       partner then loses its lock and starts a new exchange with the other
+       epoch. The block must ask again, and the bundle must come up with the
+       same checks as seed 96.
 
 A receiver can take a newer link-state word as older only after 128 missed
 counter steps. The sender holds each change for 16 cycles, so that gap is at

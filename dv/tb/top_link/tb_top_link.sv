@@ -141,6 +141,9 @@ module tb_top_link;
 
   // Block ports
   logic [PATHS-1:0] s_rx_valid;
+  logic [PATHS-1:0] up_rx_valid;
+  // A deaf block path receives no beat
+  bit blk_deaf[PATHS];
   logic [PATHS*`TRO_BEAT_W-1:0] s_rx_data;
   logic [PATHS*`TRO_BEAT_REL_W-1:0] s_rx_rel;
   logic [PATHS-1:0] m_tx_valid;
@@ -236,10 +239,12 @@ module tb_top_link;
         .s_tx_valid(up_tx_valid[p]),
         .s_tx_ready(up_tx_ready[p]),
         .s_tx_data (up_tx_data[p]),
-        .m_rx_valid(s_rx_valid[p]),
+        .m_rx_valid(up_rx_valid[p]),
         .m_rx_data (s_rx_data[p*`TRO_BEAT_W+:`TRO_BEAT_W]),
         .m_rx_rel  (s_rx_rel[p*`TRO_BEAT_REL_W+:`TRO_BEAT_REL_W])
     );
+
+    assign s_rx_valid[p] = up_rx_valid[p] && !blk_deaf[p];
 
     int line_applied = 0;
     int skew_applied = 0;
@@ -298,6 +303,10 @@ module tb_top_link;
   bit pt_new_flits[BUNDLES][POSITIONS];
   bit pt_blind[BUNDLES][POSITIONS];
   bit pt_hold[BUNDLES];
+  // A deaf partner path keeps its lock but receives no beat, and a dropped
+  // one loses its lock
+  bit pt_deaf[BUNDLES][POSITIONS];
+  bit pt_drop_lock[BUNDLES][POSITIONS];
   // The block's LEADER bits, which the partners take inverted
   logic [BUNDLES-1:0] block_leader = '0;
   // A partner reset alone, on top of rst_n
@@ -410,7 +419,8 @@ module tb_top_link;
       up_tx_valid[p] = 1'b0;
       up_tx_data[p]  = '0;
       if (wire_bundle[p] != NONE) begin
-        pt_rx_valid[wire_bundle[p]][wire_index[p]] = down_rx_valid[p];
+        pt_rx_valid[wire_bundle[p]][wire_index[p]] =
+            down_rx_valid[p] && !pt_deaf[wire_bundle[p]][wire_index[p]];
         pt_rx_data[wire_bundle[p]][wire_index[p]*`TRO_BEAT_W+:`TRO_BEAT_W] = down_rx_data[p];
         up_tx_valid[p] = pt_tx_valid[wire_bundle[p]][wire_index[p]];
         up_tx_data[p] = pt_tx_data[wire_bundle[p]][wire_index[p]*`TRO_BEAT_W+:`TRO_BEAT_W];
@@ -419,12 +429,15 @@ module tb_top_link;
     end
   end
 
-  // A partner path hears its line only while the block's end of it is powered
+  // A partner path hears its line only while the block's end of it is
+  // powered, unless a test holds it deaf
   always @(posedge clk) begin
     for (int b = 0; b < BUNDLES; b++) for (int i = 0; i < POSITIONS; i++) pt_signal[b][i] = 1'b0;
     for (int p = 0; p < PATHS; p++)
     if (wire_bundle[p] != NONE)
-      pt_signal[wire_bundle[p]][wire_index[p]] = phy_pwr_req[p] && phy_pwr_ack[p];
+      pt_signal[wire_bundle[p]][wire_index[p]] =
+          ((phy_pwr_req[p] && phy_pwr_ack[p]) || pt_deaf[wire_bundle[p]][wire_index[p]]) &&
+          !pt_drop_lock[wire_bundle[p]][wire_index[p]];
   end
 
   tro_delivery_scoreboard #(
@@ -608,6 +621,7 @@ module tb_top_link;
 
   task automatic clear_layout();
     for (int p = 0; p < PATHS; p++) begin
+      blk_deaf[p] = 1'b0;
       path_used[p] = 1'b0;
       path_bundle[p] = 0;
       path_position[p] = 0;
@@ -681,6 +695,8 @@ module tb_top_link;
         pt_position[b][i] = i;
         pt_new_flits[b][i] = 1'b1;
         pt_blind[b][i] = 1'b0;
+        pt_deaf[b][i] = 1'b0;
+        pt_drop_lock[b][i] = 1'b0;
       end
     end
     for (int p = 0; p < PATHS; p++) begin

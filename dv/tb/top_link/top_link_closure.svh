@@ -1,6 +1,6 @@
 // Closure tests: soft commits across a bundle stop, receive silence, link-state
-// gaps, wakes from either end, status registers, replay path choice and a
-// path taken down while waking
+// gaps, wakes from either end, status registers, replay path choice, a path
+// taken down while waking, and restart answers that outlive a DOWN
 
 localparam logic [11:0] CLOSURE_ESC_STATUS = 12'h020;
 localparam logic [11:0] CLOSURE_ESC_REFUSED = 12'h024;
@@ -73,6 +73,17 @@ localparam int CLOSURE_REPLAYS = 6;
 localparam int CLOSURE_DISABLED = 300;
 localparam int CLOSURE_ANSWER = 200;
 
+// Stale restart answer. The bench's lines are a few cycles long, so the
+// partner's silence limit is lifted to stand in for the long flights under
+// which its answer outlives the block's hold-off and lock. The block hears
+// the answer for CLOSURE_STALE_HEARD cycles, and the path must be up again
+// within CLOSURE_STALE_UP cycles of the partner losing its lock.
+localparam int CLOSURE_STALE_SILENCE = 10000;
+localparam int CLOSURE_STALE_HEARD = 400;
+localparam int CLOSURE_STALE_UP = 6000;
+localparam int CLOSURE_PARTNER_SILENCE = 512;
+localparam int CLOSURE_DROP_CYCLES = 4;
+
 function automatic string closure_test_name(input int index);
   case (index)
     0: return "closure_soft_timeout_window";
@@ -91,6 +102,8 @@ function automatic string closure_test_name(input int index);
     13: return "closure_replay_health";
     14: return "closure_replay_round_robin";
     15: return "closure_down_while_waking";
+    16: return "closure_stale_restart_ack";
+    17: return "closure_restart_after_answer";
     default: return $sformatf("closure_%0d", index);
   endcase
 endfunction
@@ -113,6 +126,8 @@ task automatic closure_test(input int index);
     13: closure_replay_health();
     14: closure_replay_round_robin();
     15: closure_down_while_waking();
+    16: closure_stale_restart_ack();
+    17: closure_restart_after_answer();
     default: check(1'b0, $sformatf("no closure test %0d", index));
   endcase
   check(tro_soft_commit_pkg::violations == 0, $sformatf(
@@ -1373,4 +1388,198 @@ task automatic closure_down_while_waking();
   if (!up) return;
   run_cycles(1000);
   drain("down while waking", drained);
+endtask
+
+// 8. A RESTART_ACK from before a down. The partner takes the block's request
+// and answer as in seed 95, and the block's path goes down while the partner
+// still waits for a word with RESTART clear. The partner's path stays locked
+// and deaf, so it keeps answering the old request. The block comes back with
+// a new epoch and hears that answer for a while before the partner loses its
+// lock. The block must not take the old answer as one for its new request,
+// so the path comes back through one more exchange at the partner, with
+// matching epochs and no further down.
+
+// Control flits with RESTART_ACK that path 0 of the block has taken
+int closure_acks_heard = 0;
+always @(posedge clk)
+  if (u_dut.ctl_valid[0] && u_dut.ctl_info_rx[`TRO_CTL_RESTART_ACK]) closure_acks_heard++;
+
+// Waits for path 0 of the block to be WAKING with lock
+task automatic closure_wait_waking_lock(output bit locked);
+  int state;
+  longint from;
+  logic [31:0] status;
+  from = cycle;
+  locked = 1'b0;
+  while (!locked && cycle - from < longint'(CLOSURE_WAKE_LIMIT)) begin
+    closure_state(0, state, status);
+    locked = state == CLOSURE_STATE_WAKING && status[3];
+  end
+  check(locked, $sformatf("path 0 not WAKING with lock %0d cycles after its enable, status 0x%08h",
+                          CLOSURE_WAKE_LIMIT, status));
+endtask
+
+task automatic closure_stale_restart_ack();
+  bit up;
+  bit locked;
+  bit half_done;
+  bit stale;
+  int state;
+  int downs_before;
+  int acks_before;
+  longint from;
+  logic [31:0] status;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+
+  // The partner takes the block's request and its answer together
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  run_cycles(CLOSURE_DISABLED);
+  closure_enable_muted(locked);
+  if (!locked) return;
+  from = cycle;
+  half_done = 1'b0;
+  while (!half_done && cycle - from < longint'(CLOSURE_EVENT_LIMIT)) begin
+    @(posedge clk);
+    half_done = `PARTNER(0).restart_half_done(0);
+  end
+  check(half_done, $sformatf(
+        "the partner's path 0 did not take the block's RESTART_ACK within %0d cycles",
+        CLOSURE_EVENT_LIMIT));
+  if (!half_done) return;
+
+  // The block's path goes down, and the partner's path keeps its lock and
+  // its answer
+  closure_mute(0, 1'b1, 1'b1);
+  pt_deaf[0][0] = 1'b1;
+  `PARTNER(0).silence_limit = CLOSURE_STALE_SILENCE;
+  read_counter(0, CNT_DOWN, downs_before);
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  closure_state(0, state, status);
+  check(state == 0, $sformatf("path 0 status 0x%08h after its disable, expected DOWN", status));
+  $display("tb_top_link: cycle %0d path 0 disabled while the partner answers its request", cycle);
+  run_cycles(CLOSURE_DISABLED);
+  closure_mute(0, 1'b1, 1'b0);
+
+  // Back with a new epoch. The block hears the partner's old answer.
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b1, 0, 0));
+  closure_wait_waking_lock(locked);
+  if (!locked) return;
+  acks_before = closure_acks_heard;
+  run_cycles(CLOSURE_STALE_HEARD);
+  stale = `PARTNER(0).restart_half_done(0) && `PARTNER(0).rx_epoch[0] != u_dut.tx_epoch[0];
+  check(closure_acks_heard > acks_before && stale, $sformatf(
+        "no stale answer heard: %0d control flits with RESTART_ACK taken in %0d cycles, partner half done %0d, partner receive epoch %0d, block transmit epoch %0d",
+        closure_acks_heard - acks_before, CLOSURE_STALE_HEARD, `PARTNER(0).restart_half_done(0),
+        `PARTNER(0).rx_epoch[0], u_dut.tx_epoch[0]));
+  $display("tb_top_link: cycle %0d the block took %0d control flits with the old RESTART_ACK",
+           cycle, closure_acks_heard - acks_before);
+
+  closure_back_after_release(downs_before, "stale restart answer");
+endtask
+
+// The partner's path loses its lock, which ends it as receive silence would,
+// and the path must come back through one new exchange at the partner with
+// matching epochs, no further DOWN and no flit taken as old epoch. Its
+// silence count restarts without lock, so the limit goes back only after
+// the drop.
+task automatic closure_back_after_release(input int downs_before, input string when);
+  bit up;
+  bit drained;
+  int downs_after;
+  int restarts_before;
+  int old_epoch_before;
+  longint released_at;
+  restarts_before = `PARTNER(0).restarts;
+  pt_deaf[0][0] = 1'b0;
+  pt_drop_lock[0][0] = 1'b1;
+  run_cycles(CLOSURE_DROP_CYCLES);
+  pt_drop_lock[0][0] = 1'b0;
+  `PARTNER(0).silence_limit = CLOSURE_PARTNER_SILENCE;
+  released_at = cycle;
+  wait_until_up($sformatf("path back after %s", when), up);
+  if (!up) return;
+  check(cycle - released_at <= longint'(CLOSURE_STALE_UP), $sformatf(
+        "%s: the bundle took %0d cycles to come up after the partner lost its lock, expected at most %0d",
+        when, cycle - released_at, CLOSURE_STALE_UP));
+  check(`PARTNER(0).restarts - restarts_before == 1, $sformatf(
+        "%s: the partner's path 0 restarted %0d times after its lock loss, expected once", when,
+        `PARTNER(0).restarts - restarts_before));
+  check(u_dut.tx_epoch[0] == `PARTNER(0).rx_epoch[0] && u_dut.rx_epoch[0] == `PARTNER(0).epoch_tx[0],
+        $sformatf(
+        "%s: epochs differ on path 0: block transmit %0d and partner receive %0d, partner transmit %0d and block receive %0d",
+        when, u_dut.tx_epoch[0], `PARTNER(0).rx_epoch[0], `PARTNER(0).epoch_tx[0],
+        u_dut.rx_epoch[0]));
+
+  // Traffic on the path
+  old_epoch_before = `PARTNER(0).old_epoch_flits;
+  run_cycles(2000);
+  read_counter(0, CNT_DOWN, downs_after);
+  check(downs_after - downs_before == 1, $sformatf(
+        "%s: path 0 went down %0d times after the test's disable, expected only for it", when,
+        downs_after - downs_before));
+  check(`PARTNER(0).old_epoch_flits == old_epoch_before, $sformatf(
+        "%s: the partner took %0d flits on path 0 as old epoch after the path came up", when,
+        `PARTNER(0).old_epoch_flits - old_epoch_before));
+  check_path_usable(0, when);
+  drain(when, drained);
+endtask
+
+// 9. The partner restarts after it has answered. The block is deaf while the
+// partner takes its request, then the partner is deaf while the block takes
+// the partner's request and answer. The block stops requesting and waits for
+// a word with RESTART clear, which the partner never sends, because it loses
+// its lock and starts a new exchange. The block must take the new request
+// of the other epoch as a sign to ask again.
+task automatic closure_restart_after_answer();
+  bit up;
+  bit locked;
+  bit answering;
+  int downs_before;
+  int acks_before;
+  bit asks;
+  longint from;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  read_counter(0, CNT_DOWN, downs_before);
+
+  // The partner takes the block's request while the block hears nothing
+  blk_deaf[0] = 1'b1;
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  run_cycles(CLOSURE_DISABLED);
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b1, 0, 0));
+  from = cycle;
+  answering = 1'b0;
+  while (!answering && cycle - from < longint'(CLOSURE_WAKE_LIMIT)) begin
+    @(posedge clk);
+    answering = `PARTNER(0).restart_answering(0);
+  end
+  check(answering, $sformatf(
+        "the partner's path 0 did not take the block's request within %0d cycles of the enable",
+        CLOSURE_WAKE_LIMIT));
+  if (!answering) return;
+
+  // The block takes the partner's request and answer while the partner
+  // hears nothing
+  pt_deaf[0][0] = 1'b1;
+  `PARTNER(0).silence_limit = CLOSURE_STALE_SILENCE;
+  acks_before = closure_acks_heard;
+  blk_deaf[0] = 1'b0;
+  closure_wait_waking_lock(locked);
+  if (!locked) return;
+  run_cycles(CLOSURE_STALE_HEARD);
+  asks = u_dut.ctl_info_tx[`TRO_CTL_RESTART_REQ];
+  check(closure_acks_heard > acks_before && !asks && `PARTNER(0).restart_answering(0), $sformatf(
+        "the block should have its answer and the partner wait: %0d answers taken, block request %0d, partner answering %0d",
+        closure_acks_heard - acks_before, asks, `PARTNER(0).restart_answering(0)));
+  $display("tb_top_link: cycle %0d the block took %0d answers and stopped requesting", cycle,
+           closure_acks_heard - acks_before);
+
+  closure_back_after_release(downs_before, "restart after answer");
 endtask
