@@ -244,6 +244,7 @@ MODELS := $(wildcard model/*.m)
 export MODEL_OPTIONS_link_messages := --threads 1 --deadlock-detection stuttering
 export MODEL_OPTIONS_link_power := --threads 1 --deadlock-detection stuttering
 export MODEL_OPTIONS_replay_pipeline := --threads 1 --deadlock-detection stuttering
+export MODEL_OPTIONS_restart_exchange := --threads 1 --deadlock-detection stuttering
 
 model:
 	@scripts/run_models $(BUILD)/model $(MODELS)

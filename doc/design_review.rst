@@ -6,14 +6,16 @@ no part in it and saw only the requirements and the plan. They worked
 concrete cases through it, recomputed its budgets and reported the faults
 they could show. Each fault below was fixed in the plan before any RTL was
 written. A second review of the fixed plan found six more cases (SR-1 to
-SR-6), which the interface specification settles.
+SR-6), which the interface specification settles. Cases found later, while
+the RTL was built and tested, are listed last (LF-1 on).
 
 "Protocol model (messages)" names the two Murphi models of the messages
 between the two ends, one on loss, replay, wrap, late soft results and
 initialization, the other on park, drain, wake, restart and path moves.
 "Protocol model (replay pipeline)" is the cycle-by-cycle model of the replay
-buffer. All three run in ``make model`` and hit a cover for each case they are
-named against. A bench name means a test of ``make test`` covers the case, and
+buffer, and the restart exchange model covers one path's restart requests
+and answers. All four run in ``make model`` and hit a cover for each case
+they are named against. A bench name means a test of ``make test`` covers the case, and
 "not covered yet" marks a case that no test or model covers today.
 
 First review
@@ -220,3 +222,62 @@ Second review
        or the end of its escalation, with NAKs held back. A path leaves DOWN
        only with no pending block.
      - protocol model (messages)
+
+Later findings
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 36 14 28 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LF-1
+     - An end's path goes DOWN while the partner still answers its request
+       (the partner is WAKING, or up while its view shows ``RESTART``). The
+       end comes back with the other epoch and, once it has lock, takes the
+       old ``RESTART_ACK`` as the answer to its new request and stops
+       requesting, while the partner holds the old epoch. The partner must
+       outlive the end's hold-off, power-up and lock (two markers, at least
+       1,025 cycles) without receive silence, so the window exists only
+       while ``RESTART_HOLDOFF`` plus power-up plus 1,025 is below
+       ``SILENCE_LIMIT`` plus two flights. A hold-off of 260 with a limit of
+       1,023 and 240-cycle flights leaves about 200 cycles, and the defaults
+       none. Inside it the partner either goes DOWN by silence or has
+       already taken the new epoch from an earlier request flit, so no flit
+       is lost, duplicated or taken in an old epoch. The exchange fails,
+       though, and the path waits for receive silence at the end, or comes
+       up at one end only until ``DOWN_TIMEOUTS`` or the partner's
+       ``WAKE_TIMEOUT`` ends it.
+     - Restart hang until a timeout
+     - ``RESTART_ACK`` counts only in a control flit whose record for the
+       path's position is present and carries the new transmit epoch. An
+       answer two restarts old would match again, but the partner would
+       have to stay up with no good block over two hold-offs and a lock,
+       which is longer than ``SILENCE_LIMIT`` plus two flights.
+     - ``top_link`` seed 96, which failed on the RTL before the fix (the
+       block took 47 old answers and the bundle was not up 12,000 cycles
+       later), the path manager checker, and the restart exchange model,
+       whose copy with the old rule breaks its epoch invariant
+   * - LF-2
+     - An end has the partner's answer and waits for a word with
+       ``RESTART`` clear, and the partner goes DOWN and starts a new
+       exchange. The end takes the new request but has stopped requesting
+       itself, so the partner never accepts its epoch and stays WAKING. The
+       end finishes once the partner has its answer, and its data on the
+       path is never acknowledged. Found by the restart exchange model. At
+       full size the end hears the partner's new stream only if its held
+       lock lines up with it, because the partner's old stream stopped at an
+       arbitrary beat. The partner model keeps its stream across a DOWN, so
+       in the bench the end always hears it.
+     - Restart hang until ``WAKE_TIMEOUT``
+     - A request of the other epoch after an accept means that the partner
+       restarted, so the end forgets the answer it has seen and requests
+       again, unless the same flit carries a new answer.
+     - ``top_link`` seed 97, which failed on the RTL with only the LF-1 fix
+       (the bundle was not up 12,000 cycles after the partner's restart),
+       and the restart exchange model, whose copy without the rule breaks
+       its liveness property

@@ -2,7 +2,8 @@ Protocol models
 ===============
 
 We model-checked the link protocol before writing its RTL, with three small
-Murphi models in ``model/``. They run in the explicit-state model checker
+Murphi models in ``model/``, and added a fourth for the restart exchange
+later. They run in the explicit-state model checker
 rumur (Debian package ``rumur``), and each one is searched to exhaustion:
 every state the model can reach is visited. Two of them cover the messages
 between the two ends of one bundle: ``link_messages.m`` takes loss, replay,
@@ -10,7 +11,8 @@ the wrap of both sequence spaces, late soft results and a reset of one end,
 and ``link_power.m`` takes parking, draining, waking, path restart and moves
 between bundles. "Protocol model (messages)" in the review tables means one
 of these two. ``replay_pipeline.m`` covers the replay buffer's ACK and
-replay pipeline cycle by cycle.
+replay pipeline cycle by cycle, and ``restart_exchange.m`` the requests and
+answers of one path's restart exchange across DOWNs at either end.
 
 To finish within five minutes on one core, the models are far smaller than
 the design. The sizes below are what a full search allows, and the last
@@ -139,6 +141,46 @@ has taken since the reference was made, instead of a serial, so a
 reference is current exactly when that age is zero. This checks the same
 thing as a serial and folds states that differ only in the serial.
 
+Restart exchange model
+----------------------
+
+The two message models run a restart as one step, with both ends DOWN and
+the wires empty, so they never see an answer that outlives its request.
+``restart_exchange.m`` has the two ends of one path and nothing else. Each
+end is DOWN, WAKING or up, and sends control flits with its request, its
+answer, the record of the epoch it accepted, its transmit epoch and its
+``RESTART`` flag. Each direction's wire holds two flits in order, and an end
+does not queue a flit equal to the last one on its wire, since a repeat
+adds nothing. Flits can be lost, either end can go DOWN at any time, and the
+start state is a path up in epoch 0 at both ends.
+
+===================== ==================================================
+Size                  Value
+===================== ==================================================
+Ends                  2, a scalarset
+Wire                  2 flits each way
+Epoch                 1 bit
+Budgets               2 DOWNs and 2 lost flits in all
+===================== ==================================================
+
+The model has no time, so two timing rules of the specification are
+guards, kept with two ghost bits in each flit.
+
+* An end wakes only when every flit it sent before its DOWN has arrived
+  (``RESTART_HOLDOFF`` exceeds the longest flight). A flit that is still on
+  the wire into an end when it wakes arrives before the end has lock, two
+  markers and at least 1,025 cycles later, and is dropped.
+* Each end counts the partner's DOWNs since it last took a flit from the
+  partner's current run. Receive silence can take it DOWN at any time once
+  that count is one, and the partner cannot wake while the count is two,
+  because a path that hears nothing over two hold-offs and a lock has
+  passed ``SILENCE_LIMIT`` plus two flights.
+
+A search with the rule of the specification before the fix (any
+``RESTART_ACK`` counts) breaks the epoch invariant below in 1,018 states,
+and one without the second request of step 2 breaks the liveness property.
+Both copies were run by hand and are not kept.
+
 Checks
 ------
 
@@ -163,17 +205,23 @@ A flit never lands beyond the credit        messages, power
 A newer word from B is never taken as stale messages, power
 A data entry in use is owned by exactly     pipeline
 its one open transmission or by its mark
-An open PSN entry of the current            all three
-generation refers to its own flit
+An open PSN entry of the current            messages, power,
+generation refers to its own flit           pipeline
 A replay read finds the flit it started on  pipeline
 The last usable path is never parked        power
 A parked path holds no data entry in use    power
-No deadlock (the quiet end state of a       all three
+Ends that are both up hold each other's      restart
+epochs
+An end that stopped requesting is never     restart
+held by the partner in another epoch
+No deadlock (the quiet end state of a       all four
 message model excepted)
 Every state can reach a quiet state         messages, power
 (liveness)
 Every state can reach one with every data   pipeline
 entry free (liveness)
+Every state can reach one with the path     restart
+up at both ends (liveness)
 =========================================== ===========================
 
 Each review finding that the models reach has a cover, and every verifier
@@ -213,7 +261,12 @@ Model              States       Time     Result
 link_messages      676,895      73 s     No error, every cover hit
 link_power         291,380      27 s     No error, every cover hit
 replay_pipeline    748,812      71 s     No error, every cover hit
+restart_exchange   11,652       1 s      No error, every cover hit
 ================== ============ ======== =====================================
+
+``restart_exchange`` was added later. In the ``make model`` run that
+added it, at a load of about 47, the four took 289, 101, 237 and 1
+seconds, each within the five-minute limit.
 
 What the models leave out
 -------------------------
@@ -266,6 +319,14 @@ time. The specification states each as a timing rule.
 The pipeline model leaves out the data RAM's write by link transmit,
 restart of the PSN numbering and the epoch.
 
+The restart exchange model has one path, so an end that is up and answers
+because another path's word shows ``RESTART`` is left out, as are data
+flits, the bundle and position check and the link-state counter. Its flits
+are all taken in order, and an end that is up takes a flit with ``RESTART``
+as a new restart. Receive silence and the lock are the guards above, not
+timers, so the model shows which orders of events are safe, not how wide a
+window is at full size.
+
 Progress is checked only without a bound. The liveness properties show
 that no run can get stuck for good with work left, but not how soon the
 work finishes. No model checks bounded progress. A bound on the rules
@@ -317,6 +378,12 @@ version of the message model, and each is a planned test in the test plan.
    the word rules above. The same fault had let the earlier bounded
    runs hit the covers for a stale word from B, although B's words reach A
    in order. That cover is now an error check.
+#. Restart answers across a DOWN. ``restart_exchange.m`` was written once
+   the RTL existed, to check the rule that matches ``RESTART_ACK`` with the
+   record of the new epoch (design review LF-1). Its first full search
+   stopped on a second case (LF-2): an end that had its answer kept it when
+   the partner restarted, and stopped requesting for good. An end now
+   requests again on a request of the other epoch after an accept.
 
 We also tried an assertion that a link-state word with the same counter as
 the last applied one has the same content. ``link_power.m`` broke it at once:

@@ -32,7 +32,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
 | Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link`, formal proof |
 | Switch scheduler with its backlog per output and VC, and multipath scheduler with registered room and the replay path chosen by state, health figure and round robin | `rtl/core/tro_switch_sched.v`, `tro_multipath_sched.v` | `top_link` (seeds 93 and 94 for the replay choice) |
-| Path manager: power handshake, restart exchange, receive silence, bundle initialization and timeout, link-state word with its 8-bit change counter, health figure, DEGRADED, drain and park with leader and follower, consolidation and wake, clock gates of parked slices and idle soft decoders | `rtl/core/tro_path_manager.v`, `tro_pm_*.v` | `top_link` (seeds 40 to 47 for health and power, 82 to 87 for silence, link-state gaps and wakes) |
+| Path manager: power handshake, restart exchange, receive silence, bundle initialization and timeout, link-state word with its 8-bit change counter, health figure, DEGRADED, drain and park with leader and follower, consolidation and wake, clock gates of parked slices and idle soft decoders | `rtl/core/tro_path_manager.v`, `tro_pm_*.v` | `top_link` (seeds 40 to 47 for health and power, 82 to 87 for silence, link-state gaps and wakes, 95 to 97 for the restart exchange) |
 | Top: eight path slices, every shared unit, the replay data bus | `rtl/top/` | `top_link` |
 | APB register block with one wait state, configuration, status of every unit, counters and interrupts | `rtl/core/tro_csr*.v` | `dv/tb/csr`, `top_link` (seeds 60 to 66 and 88 to 92), header check in `dv/model/tests` |
 | Reference model: component and product code checked by galois, CRC by zlib, frame layout, channel noise, float and bit-exact fixed-point soft decoders, the reliability map sweep | `dv/model/` | `dv/model/tests` (pytest) |
@@ -57,7 +57,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Soft decoding accuracy: fixed-point FER over the FER of a float decoder on unquantised line values, 10,000 blocks where that FER is near 1e-2 | at most 1.5 | 1.18 (unquantised float 0.0114, fixed 0.0134, seed 3, raw BER 0.0318); against a float decoder on the same 3-bit inputs 0.64 | `make accuracy` |
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
-| Protocol models | no deadlock, ownership, data and order hold | all three run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380 and 748,812 states in 73, 27 and 71 seconds | `make model` |
+| Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, and the whole table has not run since | `make mutants` |
 | Line and branch coverage | 90% each | not yet measured over the whole suite since the merged changes (see Known issues) | `make coverage` |
 
