@@ -34,6 +34,14 @@ module tro_delivery_scoreboard
 
   int expected[STREAMS][$];
 
+  // Progress: when each expected flit was taken, and each stream's last
+  // delivery, in cycles of this scoreboard
+  longint now;
+  longint taken_at[STREAMS][$];
+  longint last_delivery[STREAMS];
+  longint longest_wait[`TRO_VCS];
+  int longest_wait_stream[`TRO_VCS];
+
   // Flits an initialization of the bundle may discard: the first
   // may_lose[stream] entries of each queue
   int may_lose[STREAMS];
@@ -70,12 +78,45 @@ module tro_delivery_scoreboard
     end
     sent++;
     expected[stream_of(tag)].push_back(tag.serial);
+    taken_at[stream_of(tag)].push_back(now);
   endtask
 
   // Exactly-once delivery holds only between initializations of a bundle, so
   // what is outstanding now may be missing, but never reordered or doubled
   task automatic allow_initialization_loss();
     foreach (expected[stream]) may_lose[stream] = expected[stream].size();
+  endtask
+
+  // A stream waits from its last delivery, or from when its oldest expected
+  // flit was taken if that is later, until its next delivery
+  function automatic longint wait_of(input int stream);
+    if (taken_at[stream].size() == 0) return 0;
+    return now - (taken_at[stream][0] > last_delivery[stream] ?
+                  taken_at[stream][0] : last_delivery[stream]);
+  endfunction
+
+  task automatic note_wait(input int stream);
+    int vc;
+    longint waited;
+    vc = (stream / `TRO_NODES) % `TRO_VCS;
+    waited = wait_of(stream);
+    if (waited > longest_wait[vc]) begin
+      longest_wait[vc] = waited;
+      longest_wait_stream[vc] = stream;
+    end
+  endtask
+
+  // Longest waits from here on; streams still waiting count at the next look
+  task automatic clear_waits();
+    for (int vc = 0; vc < `TRO_VCS; vc++) begin
+      longest_wait[vc] = 0;
+      longest_wait_stream[vc] = -1;
+    end
+  endtask
+
+  // Waits of the streams still waiting now, taken into the longest
+  task automatic note_open_waits();
+    foreach (expected[stream]) if (expected[stream].size() != 0) note_wait(stream);
   endtask
 
   task automatic take_delivered(input int receiver, input bit vc, input int dest,
@@ -116,6 +157,10 @@ module tro_delivery_scoreboard
     if (found >= 0 && found <= may_lose[stream]) begin
       discarded += found;
       may_lose[stream] -= found;
+      for (int i = 0; i < found; i++) void'(taken_at[stream].pop_front());
+      note_wait(stream);
+      last_delivery[stream] = now;
+      void'(taken_at[stream].pop_front());
       for (int i = 0; i <= found; i++) void'(expected[stream].pop_front());
       if (may_lose[stream] > 0) may_lose[stream]--;
       passed++;
@@ -124,6 +169,7 @@ module tro_delivery_scoreboard
     if (found > 0) begin
       reordered++;
       expected[stream].delete(found);
+      taken_at[stream].delete(found);
       fail($sformatf(
            "source %0d VC %0d dest %0d: serial %0d overtook %0d",
            tag.source,
@@ -148,7 +194,10 @@ module tro_delivery_scoreboard
   task automatic final_check();
     foreach (expected[stream]) begin
       discarded += may_lose[stream];
-      repeat (may_lose[stream]) void'(expected[stream].pop_front());
+      repeat (may_lose[stream]) begin
+        void'(expected[stream].pop_front());
+        void'(taken_at[stream].pop_front());
+      end
       may_lose[stream] = 0;
       if (expected[stream].size() == 0) continue;
       lost += expected[stream].size();
@@ -178,8 +227,12 @@ module tro_delivery_scoreboard
     if (!rst_n) begin
       foreach (expected[stream]) begin
         expected[stream].delete();
+        taken_at[stream].delete();
         may_lose[stream] = 0;
+        last_delivery[stream] = 0;
       end
+      now = 0;
+      clear_waits();
       discarded = 0;
       sent = 0;
       delivered = 0;
@@ -191,6 +244,7 @@ module tro_delivery_scoreboard
       corrupted = 0;
       misrouted = 0;
     end else begin
+      now++;
       for (int s = 0; s < SENDERS; s++)
       if (s_sent_valid[s]) take_sent(s_sent_payload[s*`TRO_PAYLOAD_W+:`TRO_PAYLOAD_W]);
       for (int r = 0; r < RECEIVERS; r++)

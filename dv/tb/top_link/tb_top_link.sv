@@ -322,6 +322,14 @@ module tb_top_link;
   int pt_head_request[BUNDLES];
   int pt_sent_request[BUNDLES];
 
+  // Credits the block has granted that a partner has not used yet, as the
+  // partner sees them, with their largest values since the last clear, and
+  // the flits each partner has delivered
+  int credit_unused[BUNDLES][VCS];
+  int credit_unused_max[BUNDLES][VCS];
+  int credit_unused_total_max = 0;
+  longint delivered_at[BUNDLES];
+
   for (genvar b = 0; b < BUNDLES; b++) begin : g_bundle
     tro_link_partner_bfm #(
         .PATHS (POSITIONS),
@@ -393,11 +401,41 @@ module tb_top_link;
       pt_head_request[b] = int'(u_partner.head[0]);
       pt_sent_request[b] = u_partner.flits_sent[0];
       for (int vc = 0; vc < VCS; vc++)
+        credit_unused[b][vc] = int'(`TRO_BSN_W'(u_partner.credit_limit[vc] - u_partner.next_bsn[vc]));
+      for (int vc = 0; vc < VCS; vc++)
       if (u_partner.next_bsn[vc] == u_partner.credit_limit[vc] &&
           (vc == 0 ? u_partner.request_queue.size() : u_partner.response_queue.size()) != 0)
         pt_credit_stall[b] = 1'b1;
     end
   end
+
+  // The partners' figures of the last falling edge are settled here
+  initial begin
+    for (int b = 0; b < BUNDLES; b++) begin
+      delivered_at[b] = 0;
+      for (int vc = 0; vc < VCS; vc++) credit_unused_max[b][vc] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    int total;
+    total = 0;
+    for (int b = 0; b < BUNDLES; b++) begin
+      if (deliver_valid[b]) delivered_at[b]++;
+      for (int vc = 0; vc < VCS; vc++) begin
+        total += credit_unused[b][vc];
+        if (credit_unused[b][vc] > credit_unused_max[b][vc])
+          credit_unused_max[b][vc] = credit_unused[b][vc];
+      end
+    end
+    if (total > credit_unused_total_max) credit_unused_total_max = total;
+  end
+
+  task automatic clear_credit_maxima();
+    credit_unused_total_max = 0;
+    for (int b = 0; b < BUNDLES; b++)
+    for (int vc = 0; vc < VCS; vc++) credit_unused_max[b][vc] = 0;
+  endtask
 
   // Wiring between block paths and partner paths
   always_comb begin

@@ -1,6 +1,6 @@
 // Closure tests: soft commits across a bundle stop, receive silence, link-state
-// gaps, wakes from either end, status registers, replay path choice and a
-// path taken down while waking
+// gaps, wakes from either end, status registers, replay path choice, a path
+// taken down while waking and four-path bundles at full load
 
 localparam logic [11:0] CLOSURE_ESC_STATUS = 12'h020;
 localparam logic [11:0] CLOSURE_ESC_REFUSED = 12'h024;
@@ -91,6 +91,7 @@ function automatic string closure_test_name(input int index);
     13: return "closure_replay_health";
     14: return "closure_replay_round_robin";
     15: return "closure_down_while_waking";
+    16: return "closure_bundle_full_load";
     default: return $sformatf("closure_%0d", index);
   endcase
 endfunction
@@ -113,6 +114,7 @@ task automatic closure_test(input int index);
     13: closure_replay_health();
     14: closure_replay_round_robin();
     15: closure_down_while_waking();
+    16: closure_bundle_full_load();
     default: check(1'b0, $sformatf("no closure test %0d", index));
   endcase
   check(tro_soft_commit_pkg::violations == 0, $sformatf(
@@ -1373,4 +1375,169 @@ task automatic closure_down_while_waking();
   if (!up) return;
   run_cycles(1000);
   drain("down while waking", drained);
+endtask
+
+// Full load on four-path bundles
+
+localparam int CLOSURE_LOAD_PATHS = 4;
+localparam int CLOSURE_LOAD_BUNDLES = 2;
+localparam int CLOSURE_BURST_FLITS = 15;
+
+// While a VC is in use its partner holds at most 16 unused credits plus the
+// flits the bundle and VC stored in the previous 128-cycle epoch, plus one
+// grant that the count takes late. An epoch stores at most one block every 8
+// cycles on each of four paths and one result every 32 cycles from each soft
+// decoder.
+localparam int CLOSURE_SHARE_BASE = 16;
+localparam int CLOSURE_EPOCH = 128;
+localparam int CLOSURE_SOFT_BLOCK_MIN = 32;
+localparam int CLOSURE_UNUSED_LIMIT = CLOSURE_SHARE_BASE + 1 +
+    CLOSURE_LOAD_PATHS * CLOSURE_EPOCH / CLOSURE_BLOCK_CYCLES +
+    `TRO_SOFT_DECODERS * CLOSURE_EPOCH / CLOSURE_SOFT_BLOCK_MIN;
+
+// Longest wait of a stream. Its next flit can be lost on the line into the
+// block and again on the line out, and each time go out again only when the
+// replay timer expires, after the longest flight of a flit. Then come the
+// fast path and the flits of its source and VC that queued behind it, at
+// most a reorder window, all through one output whose four paths take a
+// block every 10.3 cycles each. Responses get at least every second grant
+// of the output, round robin over the two sources. Requests get at least one
+// grant in sixteen, one in eight while requests wait, shared by the sources.
+localparam int CLOSURE_REPLAY_TIMEOUT = 1200;
+localparam int CLOSURE_FLIGHT_MAX = 240;
+localparam int CLOSURE_BLOCK_TENTHS = 103;
+localparam int CLOSURE_HOLD = 2 * (CLOSURE_REPLAY_TIMEOUT + CLOSURE_FLIGHT_MAX) + LATENCY_LIMIT;
+localparam int CLOSURE_RESPONSE_SHARE = 2;
+localparam int CLOSURE_REQUEST_SHARE = 16;
+localparam int CLOSURE_WAIT_RESPONSE = CLOSURE_HOLD + (`TRO_BSN_WINDOW * CLOSURE_RESPONSE_SHARE *
+    CLOSURE_BLOCK_TENTHS + 10 * CLOSURE_LOAD_PATHS - 1) / (10 * CLOSURE_LOAD_PATHS);
+localparam int CLOSURE_WAIT_REQUEST = CLOSURE_HOLD + (`TRO_BSN_WINDOW * CLOSURE_REQUEST_SHARE *
+    CLOSURE_BLOCK_TENTHS + 10 * CLOSURE_LOAD_PATHS - 1) / (10 * CLOSURE_LOAD_PATHS);
+
+function automatic int closure_wait_limit(input int vc);
+  return vc == int'(`TRO_VC_RESPONSE) ? CLOSURE_WAIT_RESPONSE : CLOSURE_WAIT_REQUEST;
+endfunction
+
+function automatic int closure_stall_credit(input int b);
+  case (b)
+    0: return `PARTNER(0).stall_credit;
+    1: return `PARTNER(1).stall_credit;
+    2: return `PARTNER(2).stall_credit;
+    default: return `PARTNER(3).stall_credit;
+  endcase
+endfunction
+
+task automatic closure_burst_size(input int size);
+  g_bundle[0].u_source.size_limit = size;
+  g_bundle[1].u_source.size_limit = size;
+  g_bundle[2].u_source.size_limit = size;
+  g_bundle[3].u_source.size_limit = size;
+endtask
+
+// Progress and credits since the last clear
+task automatic closure_load_checks(input string phase);
+  int stream;
+  u_scoreboard.note_open_waits();
+  for (int vc = 0; vc < VCS; vc++) begin
+    stream = u_scoreboard.longest_wait_stream[vc];
+    $display("tb_top_link: %s: longest wait of a VC %0d stream %0d cycles (source %0d dest %0d), limit %0d",
+             phase, vc, u_scoreboard.longest_wait[vc], stream < 0 ? -1 : stream / (VCS * NODES),
+             stream < 0 ? -1 : stream % NODES, closure_wait_limit(vc));
+    check(u_scoreboard.longest_wait[vc] <= longint'(closure_wait_limit(vc)), $sformatf(
+          "%s: a VC %0d stream waited %0d cycles, more than %0d", phase, vc,
+          u_scoreboard.longest_wait[vc], closure_wait_limit(vc)));
+  end
+  for (int b = 0; b < CLOSURE_LOAD_BUNDLES; b++)
+  for (int vc = 0; vc < VCS; vc++) begin
+    $display("tb_top_link: %s: partner %0d held at most %0d unused VC %0d credits, limit %0d",
+             phase, b, credit_unused_max[b][vc], vc, CLOSURE_UNUSED_LIMIT);
+    check(credit_unused_max[b][vc] <= CLOSURE_UNUSED_LIMIT, $sformatf(
+          "%s: partner %0d held %0d unused VC %0d credits, more than %0d", phase, b,
+          credit_unused_max[b][vc], vc, CLOSURE_UNUSED_LIMIT));
+  end
+  $display("tb_top_link: %s: at most %0d unused credits over all partners", phase,
+           credit_unused_total_max);
+endtask
+
+// One traffic pattern: warm-up, then the measured window
+task automatic closure_load_phase(input string phase, input int size, input int window);
+  longint delivered_start[BUNDLES];
+  longint beats_start[PATHS];
+  int stalls_start[BUNDLES];
+  longint beats;
+  longint delivered;
+  real capacity;
+  real total_capacity;
+  longint total_delivered;
+  u_scoreboard.clear_waits();
+  clear_credit_maxima();
+  closure_burst_size(size);
+  set_traffic(1'b1, 0, 500);
+  run_cycles(THROUGHPUT_WARMUP);
+
+  for (int b = 0; b < BUNDLES; b++) begin
+    delivered_start[b] = delivered_at[b];
+    stalls_start[b] = closure_stall_credit(b);
+  end
+  for (int p = 0; p < PATHS; p++) beats_start[p] = g_path_beats(p);
+  run_cycles(window);
+
+  // Capacity is what the lines out of the block took, one flit per 8 data beats
+  total_capacity = 0.0;
+  total_delivered = 0;
+  for (int b = 0; b < CLOSURE_LOAD_BUNDLES; b++) begin
+    beats = 0;
+    for (int p = 0; p < PATHS; p++)
+      if (path_used[p] && path_bundle[p] == b) beats += g_path_beats(p) - beats_start[p];
+    capacity = real'(beats) * `TRO_AM_DATA_BEATS / (`TRO_AM_DATA_BEATS + 1) / `TRO_BLOCK_BEATS;
+    delivered = delivered_at[b] - delivered_start[b];
+    total_capacity += capacity;
+    total_delivered += delivered;
+    $display("top_link: %s: bundle %0d delivered %0.2f%% of its payload capacity over %0d cycles (%0d flits, capacity %0.0f, raw BER %0.0e)",
+             phase, b, capacity == 0.0 ? 0.0 : 100.0 * delivered / capacity, window, delivered,
+             capacity, BER_LOW);
+    $display("tb_top_link: %s: partner %0d had flits queued and no credit in %0d block times",
+             phase, b, closure_stall_credit(b) - stalls_start[b]);
+  end
+  $display("top_link: %s: both bundles delivered %0.2f%% of their payload capacity (%0d flits, capacity %0.0f)",
+           phase, total_capacity == 0.0 ? 0.0 : 100.0 * total_delivered / total_capacity,
+           total_delivered, total_capacity);
+  check(total_delivered > 0, $sformatf("%s: nothing delivered in the window", phase));
+endtask
+
+// Two bundles of four paths at line rate, both VCs at full offered load and
+// destinations spread over both outputs: one flit a transaction, then runs of
+// up to 15 flits to one destination on one VC
+task automatic closure_bundle_full_load();
+  bit up;
+  bit drained;
+  int window;
+  logic [31:0] over_credit;
+  logic [31:0] raw;
+  clear_layout();
+  for (int p = 0; p < CLOSURE_LOAD_BUNDLES * CLOSURE_LOAD_PATHS; p++)
+    add_path(p, p / CLOSURE_LOAD_PATHS, p % CLOSURE_LOAD_PATHS);
+  route_over_bundles();
+  set_all_lines(BER_LOW, 1000, LINE_RATE_PERMILLE);
+  set_all_skews(8);
+  if (!$value$plusargs("throughput_cycles=%d", window)) window = THROUGHPUT_CYCLES;
+  watchdog_limit = 2 * longint'(window + THROUGHPUT_WARMUP) + 40000;
+  start("bring-up", up);
+  if (!up) return;
+
+  closure_load_phase("uniform", 1, window);
+  closure_load_checks("uniform");
+  closure_load_phase("bursty", CLOSURE_BURST_FLITS, window);
+  drain("full load", drained);
+  closure_load_checks("bursty and drain");
+
+  for (int b = 0; b < CLOSURE_LOAD_BUNDLES; b++) begin
+    reg_read(reg_bundle_cnt(b, BCNT_OVER_CREDIT), over_credit);
+    check(over_credit == 0, $sformatf("bundle %0d counted %0d flits beyond credit", b, over_credit));
+    for (int vc = 0; vc < VCS; vc++)
+      $display("tb_top_link: partner %0d holds %0d unused VC %0d credits after the drain", b,
+               credit_unused[b][vc], vc);
+  end
+  reg_read(REG_IRQ_RAW, raw);
+  check(!raw[IRQ_OVER_CREDIT], $sformatf("over-credit interrupt raised, events 0x%02h", raw));
 endtask
