@@ -96,12 +96,13 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
-   * - Closure tests at the top (``top_link`` seeds 80 to 95)
+   * - Closure tests at the top (``top_link`` seeds 80 to 96)
      - runs
      - Soft commits across a bundle stop, receive silence both ways,
        link-state words withheld across many counter steps, wakes asked
        for by either end with slow PHY power, the new status registers
-       under traffic, and replay path choice by health. Seeds whose
+       under traffic, replay path choice by health, and the credit loop of
+       four-path bundles at full load. Seeds whose
        feature is not built yet fail and are listed in
        ``dv/known_failures``.
    * - Mixed random test at the top (``top_link`` seeds 100 and up)
@@ -453,6 +454,20 @@ blocks, which fail the CRC.
        new request. The partner must go down on its lock loss, both ends must
        run a new exchange and the bundle must be up within 12,000 cycles,
        with nothing lost or duplicated.
+   * - 96
+     - ``closure_bundle_full_load``
+     - Two bundles of four paths, every line at the line rate of the
+       throughput test (ready 779 cycles in 1,000) with raw BER 1e-5 both
+       ways, destinations spread over both outputs and half the
+       transactions on each VC, with no gap between them. The first phase
+       sends one flit a transaction, the second runs of 1 to 15 flits to
+       one destination on one VC. Each phase runs 3,000 cycles and then the
+       bench's window (10,000 cycles, ``+throughput_cycles``), in which
+       each bundle's delivered share of its payload capacity is printed.
+       The requirements give no figure for one bundle, so the share is not
+       checked. The checks are the scoreboard's, the unused credits each
+       partner holds, the longest wait of any stream (both below), and
+       ``OVER_CREDIT`` zero on both bundles with its interrupt never raised.
 
 A receiver can take a newer link-state word as older only after 128 missed
 counter steps. The sender holds each change for 16 cycles, so that gap is at
@@ -463,6 +478,39 @@ bundle with no path up takes its next word from a restart exchange, whose
 ``RESTART`` is applied whatever its counter. The longest gap we can build
 at the ports is therefore just under 1,023 cycles, about 60 steps, and seed
 85 runs it at 56 or 57.
+
+Seed 96 takes its two limits from the specification's credit and switch
+rules. The partner sees fewer unused credits than the block counts, because
+grants reach it late and it counts a flit as used when it sends it. While a
+VC is in use, the block lends a shared credit only while the unused credits
+are fewer than 16 plus the flits the bundle and VC stored in the previous
+128-cycle epoch, and the count takes one more grant late. An epoch stores
+at most 16 blocks from each of four paths and 4 results from each soft
+decoder (a block takes at least 32 cycles there), so the partner must never
+hold more than 16 + 1 + 64 + 8 = 89 unused credits on one VC. This is well
+inside the reorder window of 256 slots, which the specification also fixes.
+The test also prints the unused credits each partner still holds after the
+drain, without a check. The specification says that a partner with nothing
+to send on a VC holds at most 17, but credits lent while the VC was busy
+are cumulative and stay with the partner, and seed 96 leaves 37 to 52 per VC
+there (``make test``, ``top_link`` seed 96).
+
+A stream is a source bundle, VC and destination. It waits from its last
+delivery, or from when the source handed over its oldest undelivered flit if
+that is later, until its next delivery. In the worst case the specification
+allows, the stream's next flit is lost on the line into the block and again
+on the line out, and each time goes out again only when the replay timer
+expires (1,200 cycles) after the longest flight of a flit (about 240
+cycles). With the fast path (48 cycles) that makes 2,928 cycles. Up to a
+reorder window of 256 flits of the same source and VC can then be queued
+behind it, all for one output whose four paths take a block every 10.3
+cycles each. Responses get at least every second grant of that output
+(round robin between the two sources), so a response stream must never wait
+more than 2,928 + 1,319 = 4,247 cycles. Requests get at least one grant in
+sixteen (one in eight while requests wait, shared by the two sources), which
+gives 2,928 + 10,548 = 13,476 cycles. That is longer than one phase, so for
+requests the check can only catch a stream that stops across both phases.
+The longest waits of each phase are printed beside their limits.
 
 Review cases
 ------------

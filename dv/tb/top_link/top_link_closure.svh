@@ -1427,6 +1427,32 @@ function automatic int closure_stall_credit(input int b);
   endcase
 endfunction
 
+function automatic int closure_new_flits(input int b);
+  case (b)
+    0: return `PARTNER(0).flits_sent[0] + `PARTNER(0).flits_sent[1];
+    1: return `PARTNER(1).flits_sent[0] + `PARTNER(1).flits_sent[1];
+    2: return `PARTNER(2).flits_sent[0] + `PARTNER(2).flits_sent[1];
+    default: return `PARTNER(3).flits_sent[0] + `PARTNER(3).flits_sent[1];
+  endcase
+endfunction
+
+function automatic longint closure_up_beats(input int p);
+  case (p)
+    0: return g_path[0].u_up.beats;
+    1: return g_path[1].u_up.beats;
+    2: return g_path[2].u_up.beats;
+    3: return g_path[3].u_up.beats;
+    4: return g_path[4].u_up.beats;
+    5: return g_path[5].u_up.beats;
+    6: return g_path[6].u_up.beats;
+    default: return g_path[7].u_up.beats;
+  endcase
+endfunction
+
+function automatic real closure_capacity(input longint beats);
+  return real'(beats) * `TRO_AM_DATA_BEATS / (`TRO_AM_DATA_BEATS + 1) / `TRO_BLOCK_BEATS;
+endfunction
+
 task automatic closure_burst_size(input int size);
   g_bundle[0].u_source.size_limit = size;
   g_bundle[1].u_source.size_limit = size;
@@ -1463,10 +1489,14 @@ endtask
 task automatic closure_load_phase(input string phase, input int size, input int window);
   longint delivered_start[BUNDLES];
   longint beats_start[PATHS];
+  longint up_beats_start[PATHS];
   int stalls_start[BUNDLES];
+  int new_start[BUNDLES];
   longint beats;
+  longint up_beats;
   longint delivered;
   real capacity;
+  real up_capacity;
   real total_capacity;
   longint total_delivered;
   u_scoreboard.clear_waits();
@@ -1478,26 +1508,39 @@ task automatic closure_load_phase(input string phase, input int size, input int 
   for (int b = 0; b < BUNDLES; b++) begin
     delivered_start[b] = delivered_at[b];
     stalls_start[b] = closure_stall_credit(b);
+    new_start[b] = closure_new_flits(b);
   end
-  for (int p = 0; p < PATHS; p++) beats_start[p] = g_path_beats(p);
+  for (int p = 0; p < PATHS; p++) begin
+    beats_start[p] = g_path_beats(p);
+    up_beats_start[p] = closure_up_beats(p);
+  end
   run_cycles(window);
 
-  // Capacity is what the lines out of the block took, one flit per 8 data beats
+  // Capacity is what the lines out of the block took, one flit per 8 data
+  // beats. The lines into the block show how much the credits let in.
   total_capacity = 0.0;
   total_delivered = 0;
   for (int b = 0; b < CLOSURE_LOAD_BUNDLES; b++) begin
     beats = 0;
+    up_beats = 0;
     for (int p = 0; p < PATHS; p++)
-      if (path_used[p] && path_bundle[p] == b) beats += g_path_beats(p) - beats_start[p];
-    capacity = real'(beats) * `TRO_AM_DATA_BEATS / (`TRO_AM_DATA_BEATS + 1) / `TRO_BLOCK_BEATS;
+    if (path_used[p] && path_bundle[p] == b) begin
+      beats += g_path_beats(p) - beats_start[p];
+      up_beats += closure_up_beats(p) - up_beats_start[p];
+    end
+    capacity = closure_capacity(beats);
+    up_capacity = closure_capacity(up_beats);
     delivered = delivered_at[b] - delivered_start[b];
     total_capacity += capacity;
     total_delivered += delivered;
     $display("top_link: %s: bundle %0d delivered %0.2f%% of its payload capacity over %0d cycles (%0d flits, capacity %0.0f, raw BER %0.0e)",
              phase, b, capacity == 0.0 ? 0.0 : 100.0 * delivered / capacity, window, delivered,
              capacity, BER_LOW);
-    $display("tb_top_link: %s: partner %0d had flits queued and no credit in %0d block times",
-             phase, b, closure_stall_credit(b) - stalls_start[b]);
+    $display("tb_top_link: %s: partner %0d sent new flits in %0.2f%% of the capacity into the block (%0d flits, capacity %0.0f), and had flits queued and no credit in %0d block times",
+             phase, b, up_capacity == 0.0 ? 0.0 :
+             100.0 * (closure_new_flits(b) - new_start[b]) / up_capacity,
+             closure_new_flits(b) - new_start[b], up_capacity,
+             closure_stall_credit(b) - stalls_start[b]);
   end
   $display("top_link: %s: both bundles delivered %0.2f%% of their payload capacity (%0d flits, capacity %0.0f)",
            phase, total_capacity == 0.0 ? 0.0 : 100.0 * total_delivered / total_capacity,

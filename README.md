@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 60 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health) and a mixed random test. Every bench starts its flops and RAMs from a random state. Two of the closure tests fail and are listed with their causes under Known issues. The throughput target is met over the bench's 10,000-cycle window; the 100,000-cycle figure and full-size timing are still open (see below).
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 61 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, four-path bundles at full load) and a mixed random test. Every bench starts its flops and RAMs from a random state. Two of the closure tests fail and are listed with their causes under Known issues. The throughput target is met over the bench's 10,000-cycle window; the 100,000-cycle figure and full-size timing are still open (see below).
 
 | Part | Where | Tests |
 |---|---|---|
@@ -30,7 +30,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proof |
 | Escalation queue and soft flit check, which keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
-| Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link`, formal proof |
+| Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link` (seed 96 for the credit loop at full load), formal proof |
 | Switch scheduler with its backlog per output and VC, and multipath scheduler with registered room and the replay path chosen by state, health figure and round robin | `rtl/core/tro_switch_sched.v`, `tro_multipath_sched.v` | `top_link` (seeds 93 and 94 for the replay choice) |
 | Path manager: power handshake, restart exchange, receive silence, bundle initialization and timeout, link-state word with its 8-bit change counter, health figure, DEGRADED, drain and park with leader and follower, consolidation and wake, clock gates of parked slices and idle soft decoders | `rtl/core/tro_path_manager.v`, `tro_pm_*.v` | `top_link` (seeds 40 to 47 for health and power, 82 to 87 for silence, link-state gaps and wakes) |
 | Top: eight path slices, every shared unit, the replay data bus | `rtl/top/` | `top_link` |
