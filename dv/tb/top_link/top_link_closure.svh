@@ -1485,6 +1485,16 @@ task automatic closure_load_checks(input string phase);
            credit_unused_total_max);
 endtask
 
+// Flits waiting in the switch for each output, for diagnosis
+task automatic closure_print_backlog(input string phase, input string when);
+  logic [31:0] backlog[VCS];
+  for (int b = 0; b < CLOSURE_LOAD_BUNDLES; b++) begin
+    for (int vc = 0; vc < VCS; vc++) reg_read(closure_backlog_reg(b, vc), backlog[vc]);
+    $display("tb_top_link: %s: window %s: %0d requests and %0d responses wait in the switch for bundle %0d",
+             phase, when, backlog[0], backlog[1], b);
+  end
+endtask
+
 // One traffic pattern: warm-up, then the measured window
 task automatic closure_load_phase(input string phase, input int size, input int window);
   longint delivered_start[BUNDLES];
@@ -1504,6 +1514,7 @@ task automatic closure_load_phase(input string phase, input int size, input int 
   closure_burst_size(size);
   set_traffic(1'b1, 0, 500);
   run_cycles(THROUGHPUT_WARMUP);
+  closure_print_backlog(phase, "start");
 
   for (int b = 0; b < BUNDLES; b++) begin
     delivered_start[b] = delivered_at[b];
@@ -1542,6 +1553,7 @@ task automatic closure_load_phase(input string phase, input int size, input int 
              closure_new_flits(b) - new_start[b], up_capacity,
              closure_stall_credit(b) - stalls_start[b]);
   end
+  closure_print_backlog(phase, "end");
   $display("top_link: %s: both bundles delivered %0.2f%% of their payload capacity (%0d flits, capacity %0.0f)",
            phase, total_capacity == 0.0 ? 0.0 : 100.0 * total_delivered / total_capacity,
            total_delivered, total_capacity);
