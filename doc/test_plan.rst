@@ -492,7 +492,7 @@ inside the reorder window of 256 slots, which the specification also fixes.
 The test also prints the unused credits each partner still holds after the
 drain, without a check. The specification says that a partner with nothing
 to send on a VC holds at most 17, but credits lent while the VC was busy
-are cumulative and stay with the partner, and seed 96 leaves 37 to 52 per VC
+are cumulative and stay with the partner, and seed 96 leaves 38 to 48 per VC
 there (``make test``, ``top_link`` seed 96).
 
 A stream is a source bundle, VC and destination. It waits from its last

@@ -47,6 +47,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.14% over the 10,000-cycle bench window (7,663 flits of a capacity of 7,808, none lost); not yet measured over 100,000 cycles since link transmit reads ahead and credits follow demand (96.75% before) | `make test` (`top_link` seed 12); `make throughput` |
+| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (limit 89) | `make test` (`top_link` seed 96) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
@@ -121,7 +122,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ## Known issues
 
-- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. A four-path bundle at full load, where the credit loop matters most, has no test.
+- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. Two four-path bundles at full load (`top_link` seed 96) deliver 98.96% together over the window with uniform traffic, but bundle 1's output carries 2.1 points less than bundle 0's although both get half the flits.
 - Full-size timing is not closed. The whole block was not synthesized again: its run on the current tree was stopped after 86 minutes, still in synthesis. Alone, every changed unit passes both the estimate and the timing report except the flit store, whose timing report shows -148 ps (estimate +8 ps) from the shared credit grant into the outstanding counts. Three attempts were made on the flit store this round: the free-slot search and the discard sweep in two levels, the unused-credit count taken off the grant path, and a parallel compare of a commit against every stream's head in the reorder windows, which was tried and not kept (it took the reorder paths away but left -172 ps in the credit sums). Hold slack at the fast corner is -10 to -25 ps before the clock tree in every unit, for layout to repair.
 - `top_link` seed 81 fails: when the partner's initialization follows a soft commit by about a dozen cycles, the flit store's checker sees a read of a slot that is not in the released state. This has not been analysed; if a reader can take a slot that the initialization freed, stale data would be sent. The test also never lands the initialization in the one cycle between the soft slot grant and the commit (seed 80 does so with a bundle timeout and passes).
 - `top_link` seed 88 fails: its lane slip corrupts every block, so receive silence takes the path DOWN before the third missed marker drops the lock, and `LOCK_LOSS` stays at zero. The test must damage the markers alone to reach a lock loss.
