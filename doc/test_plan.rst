@@ -463,7 +463,10 @@ blocks, which fail the CRC.
        sends one flit a transaction, the second runs of 1 to 15 flits to
        one destination on one VC. Each phase runs 3,000 cycles and then the
        bench's window (10,000 cycles, ``+throughput_cycles``), in which
-       each bundle's delivered share of its payload capacity is printed.
+       each bundle's delivered share of its payload capacity is printed,
+       with the switch backlog of each output at the start and end of the
+       window, so that a share below capacity can be told from an output
+       that the random destinations offered fewer flits.
        The requirements give no figure for one bundle, so the share is not
        checked. The checks are the scoreboard's, the unused credits each
        partner holds, the longest wait of any stream (both below), and

@@ -106,7 +106,8 @@ module tro_delivery_scoreboard
     end
   endtask
 
-  // Longest waits from here on; streams still waiting count at the next look
+  // Longest waits from here on. A stream already waiting counts in full at
+  // its next delivery or look.
   task automatic clear_waits();
     for (int vc = 0; vc < `TRO_VCS; vc++) begin
       longest_wait[vc] = 0;

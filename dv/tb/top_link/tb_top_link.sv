@@ -409,7 +409,6 @@ module tb_top_link;
     end
   end
 
-  // The partners' figures of the last falling edge are settled here
   initial begin
     for (int b = 0; b < BUNDLES; b++) begin
       delivered_at[b] = 0;
@@ -417,6 +416,7 @@ module tb_top_link;
     end
   end
 
+  // The partners' figures of the last falling edge are settled here
   always @(posedge clk) begin
     int total;
     total = 0;
