@@ -122,7 +122,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ## Known issues
 
-- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. Two four-path bundles at full load (`top_link` seed 96) deliver 98.96% together over the window with uniform traffic. Each output is then offered exactly its capacity on average, so the random destinations leave one output saturated with a growing backlog in the switch while the other is offered less than it can send. Bundle 1's output carried 97.9% for that reason. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the flits held for it left the partners short of credits in 1% to 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), all flits delivered.
+- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. Two four-path bundles at full load (`top_link` seed 96) deliver 98.96% together over the window with uniform traffic. Each output is then offered exactly its capacity on average, so the random destinations leave one output saturated with a growing backlog in the switch while the other is offered less than it can send. Bundle 1's output carried 97.9% for that reason. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the flits held for it left the partners short of credits in 0.9% and 1.7% of their block times with bursty traffic (99.1% and 98.3% of the capacity into the block carried new flits), and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), all flits delivered.
 - Full-size timing is not closed. The whole block was not synthesized again: its run on the current tree was stopped after 86 minutes, still in synthesis. Alone, every changed unit passes both the estimate and the timing report except the flit store, whose timing report shows -148 ps (estimate +8 ps) from the shared credit grant into the outstanding counts. Three attempts were made on the flit store this round: the free-slot search and the discard sweep in two levels, the unused-credit count taken off the grant path, and a parallel compare of a commit against every stream's head in the reorder windows, which was tried and not kept (it took the reorder paths away but left -172 ps in the credit sums). Hold slack at the fast corner is -10 to -25 ps before the clock tree in every unit, for layout to repair.
 - `top_link` seed 81 fails: when the partner's initialization follows a soft commit by about a dozen cycles, the flit store's checker sees a read of a slot that is not in the released state. This has not been analysed; if a reader can take a slot that the initialization freed, stale data would be sent. The test also never lands the initialization in the one cycle between the soft slot grant and the commit (seed 80 does so with a bundle timeout and passes).
 - `top_link` seed 88 fails: its lane slip corrupts every block, so receive silence takes the path DOWN before the third missed marker drops the lock, and `LOCK_LOSS` stays at zero. The test must damage the markers alone to reach a lock loss.
