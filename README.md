@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 60 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health) and a mixed random test. Every bench starts its flops and RAMs from a random state. Two of the closure tests fail and are listed with their causes under Known issues. The throughput target is met over the bench's 10,000-cycle window; the 100,000-cycle figure and full-size timing are still open (see below).
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 61 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, four-path bundles at full load) and a mixed random test. Every bench starts its flops and RAMs from a random state. Two of the closure tests fail and are listed with their causes under Known issues. The throughput target is met over the bench's 10,000-cycle window; the 100,000-cycle figure and full-size timing are still open (see below).
 
 | Part | Where | Tests |
 |---|---|---|
@@ -30,7 +30,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proof |
 | Escalation queue and soft flit check, which keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
-| Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link`, formal proof |
+| Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link` (seed 98 for the credit loop at full load), formal proof |
 | Switch scheduler with its backlog per output and VC, and multipath scheduler with registered room and the replay path chosen by state, health figure and round robin | `rtl/core/tro_switch_sched.v`, `tro_multipath_sched.v` | `top_link` (seeds 93 and 94 for the replay choice) |
 | Path manager: power handshake, restart exchange, receive silence, bundle initialization and timeout, link-state word with its 8-bit change counter, health figure, DEGRADED, drain and park with leader and follower, consolidation and wake, clock gates of parked slices and idle soft decoders | `rtl/core/tro_path_manager.v`, `tro_pm_*.v` | `top_link` (seeds 40 to 47 for health and power, 82 to 87 for silence, link-state gaps and wakes, 95 to 97 for the restart exchange) |
 | Top: eight path slices, every shared unit, the replay data bus | `rtl/top/` | `top_link` |
@@ -47,6 +47,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.14% over the 10,000-cycle bench window (7,663 flits of a capacity of 7,808, none lost); not yet measured over 100,000 cycles since link transmit reads ahead and credits follow demand (96.75% before) | `make test` (`top_link` seed 12); `make throughput` |
+| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (limit 89) | `make test` (`top_link` seed 98) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
@@ -121,7 +122,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ## Known issues
 
-- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. A four-path bundle at full load, where the credit loop matters most, has no test.
+- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% together over the window with uniform traffic. Each output is then offered exactly its capacity on average, so the random destinations leave one output saturated with a growing backlog in the switch while the other is offered less than it can send. Bundle 1's output carried 97.9% for that reason. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the flits held for it left the partners short of credits in 0.9% and 1.7% of their block times with bursty traffic (99.1% and 98.3% of the capacity into the block carried new flits), and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), all flits delivered.
 - Full-size timing is not closed. The whole block was not synthesized again: its run on the current tree was stopped after 86 minutes, still in synthesis. Alone, every changed unit passes both the estimate and the timing report except the flit store, whose timing report shows -148 ps (estimate +8 ps) from the shared credit grant into the outstanding counts. Three attempts were made on the flit store this round: the free-slot search and the discard sweep in two levels, the unused-credit count taken off the grant path, and a parallel compare of a commit against every stream's head in the reorder windows, which was tried and not kept (it took the reorder paths away but left -172 ps in the credit sums). Hold slack at the fast corner is -10 to -25 ps before the clock tree in every unit, for layout to repair.
 - `top_link` seed 81 fails: when the partner's initialization follows a soft commit by about a dozen cycles, the flit store's checker sees a read of a slot that is not in the released state. This has not been analysed; if a reader can take a slot that the initialization freed, stale data would be sent. The test also never lands the initialization in the one cycle between the soft slot grant and the commit (seed 80 does so with a bundle timeout and passes).
 - `top_link` seed 88 fails: its lane slip corrupts every block, so receive silence takes the path DOWN before the third missed marker drops the lock, and `LOCK_LOSS` stays at zero. The test must damage the markers alone to reach a lock loss.
