@@ -119,6 +119,7 @@ module tb_flit_store;
     int dest;
     bit keep;
     int delay;
+    int gate;
   } flit_t;
 
   // Flits released and waiting for a reader
@@ -278,6 +279,14 @@ module tb_flit_store;
   // Releases, checked after the commits of the same cycle
   int release_cycle = -1;
   int release_slot = -1;
+  int release_at[Streams][1024];
+  int commit_done_at[Streams][1024];
+
+  // Releases already offered when an initialization or timeout input came,
+  // which still leave with their old BSN, and those for the bundle itself,
+  // which must be dropped
+  read_t stale_offers[$];
+  read_t dropped_offers[$];
 
   initial begin
     forever begin
@@ -288,27 +297,51 @@ module tb_flit_store;
         int bsn;
         read_t entry;
         stream = int'({m_rel[10:9], m_rel[11]});
-        drop_unrouted(stream);
-        bsn = release_next[stream] & 1023;
-        if (int'(m_rel[8:0]) == release_slot && release_cycle < 0) release_cycle = cycle;
-        if (stored[stream][bsn] && stored_slot[stream][bsn] == int'(m_rel[8:0]) &&
-            stored_dest[stream][bsn] == int'(m_rel[17:14]) &&
-            route_bundle(stored_dest[stream][bsn]) == int'(m_rel[13:12])) begin
-          passed++;
-          entry.slot = int'(m_rel[8:0]);
-          entry.id = stored_id[stream][bsn];
-          entry.stream = stream;
-          entry.out = int'(m_rel[13:12]);
-          entry.epoch = epoch[stream];
-          stored[stream][bsn] = 1'b0;
-          release_next[stream]++;
+        if (stale_offers.size() != 0 && int'(m_rel[8:0]) == stale_offers[0].slot) begin
+          entry = stale_offers.pop_front();
+          check(stream == entry.stream && int'(m_rel[13:12]) == entry.out, $sformatf(
+                "offered release of slot %0d left as stream %0d output %0d, offered as %0d and %0d",
+                entry.slot, stream, m_rel[13:12], entry.stream, entry.out));
           dispatch(entry);
         end else begin
-          check(1'b0, $sformatf("release of slot %0d on stream %0d, expected BSN %0d (stored %0b slot %0d)",
-                                m_rel[8:0], stream, bsn, stored[stream][bsn],
-                                stored_slot[stream][bsn]));
+          drop_unrouted(stream);
+          bsn = release_next[stream] & 1023;
+          if (int'(m_rel[8:0]) == release_slot && release_cycle < 0) release_cycle = cycle;
+          if (stored[stream][bsn] && stored_slot[stream][bsn] == int'(m_rel[8:0]) &&
+              stored_dest[stream][bsn] == int'(m_rel[17:14]) &&
+              route_bundle(stored_dest[stream][bsn]) == int'(m_rel[13:12])) begin
+            passed++;
+            entry.slot = int'(m_rel[8:0]);
+            entry.id = stored_id[stream][bsn];
+            entry.stream = stream;
+            entry.out = int'(m_rel[13:12]);
+            entry.epoch = epoch[stream];
+            stored[stream][bsn] = 1'b0;
+            release_at[stream][bsn] = cycle;
+            release_next[stream]++;
+            dispatch(entry);
+          end else if (dropped_offers.size() != 0 && int'(m_rel[8:0]) == dropped_offers[0].slot) begin
+            check(1'b0, $sformatf(
+                  "slot %0d of stream %0d, on offer to output %0d when that bundle was initialized or timed out, was released after the input",
+                  m_rel[8:0], stream, m_rel[13:12]));
+            void'(dropped_offers.pop_front());
+          end else begin
+            check(1'b0, $sformatf("release of slot %0d on stream %0d, expected BSN %0d (stored %0b slot %0d)",
+                                  m_rel[8:0], stream, bsn, stored[stream][bsn],
+                                  stored_slot[stream][bsn]));
+          end
         end
       end
+    end
+  end
+
+  // The store holds its release in the cycle of an initialization or timeout input
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && ((|bundle_init) || (|bundle_flush)) && m_rel_valid && m_rel_ready) begin
+      check(1'b0, $sformatf(
+            "release of slot %0d (bundle %0d VC %0d to output %0d) in the cycle of an input (initialization %b, timeout %b)",
+            m_rel[8:0], m_rel[10:9], m_rel[11], m_rel[13:12], bundle_init, bundle_flush));
     end
   end
 
@@ -361,7 +394,9 @@ module tb_flit_store;
             u_writer.drive_words(flit.id);
           join_none
           repeat (flit.delay) @(negedge clk);
+          while (cycle < flit.gate) @(negedge clk);
           u_writer.commit(commit_desc(flit), flit.keep, slot, outcome);
+          if (flit.keep) commit_done_at[flit.stream][flit.bsn] = u_writer.done_cycle;
           if (flit.id == 1) begin
             commit_cycle = u_writer.commit_cycle;
             done_cycle = u_writer.done_cycle;
@@ -411,9 +446,12 @@ module tb_flit_store;
 
   // Release backpressure
   int ready_percent = 100;
+  bit ready_hold = 1'b0;
+  int ready_hold_until = 0;
 
   always @(negedge clk) begin
-    m_rel_ready <= ($urandom_range(1, 100) <= ready_percent);
+    m_rel_ready <= ($urandom_range(1, 100) <= ready_percent) &&
+        !(ready_hold && cycle < ready_hold_until);
   end
 
   // Sending side of the partner
@@ -467,6 +505,22 @@ module tb_flit_store;
     flit.dest = dest;
     flit.keep = keep;
     flit.delay = $urandom_range(0, 8);
+    flit.gate = 0;
+    push_flit(flit, -1, writer);
+  endtask
+
+  // A flit whose commit is raised in the cycle after `gate`
+  task automatic send_gated(input int stream, input int bsn, input int id, input int dest,
+                            input int gate);
+    flit_t flit;
+    int writer;
+    flit.id = id;
+    flit.stream = stream;
+    flit.bsn = bsn & 1023;
+    flit.dest = dest;
+    flit.keep = 1'b1;
+    flit.delay = 0;
+    flit.gate = gate;
     push_flit(flit, -1, writer);
   endtask
 
@@ -494,6 +548,7 @@ module tb_flit_store;
     flit.dest = dest;
     flit.keep = 1'b1;
     flit.delay = $urandom_range(0, 8);
+    flit.gate = 0;
     pick = $urandom_range(1, 100);
     if (pick <= 5) begin
       // Failed first copy, then the good one
@@ -703,7 +758,7 @@ module tb_flit_store;
   // by a reader first, the last in the cycle before the pulse, and are read
   // only after it, so the store must leave their slots to the read.
   task automatic init_bundle(input int bundle, input int taken = 0);
-    int held = 0;
+    int held;
     read_t taken_entries[$];
     for (int index = parked.size() - 1; index >= 0 && taken_entries.size() < taken; index--) begin
       if (parked[index].out == bundle) begin
@@ -711,6 +766,32 @@ module tb_flit_store;
         parked.delete(index);
       end
     end
+    held = forget_bundle(bundle);
+    expect_init[bundle] += held;
+    if (held != 0) event_coverage.sample(EventInitWithFlits);
+    check(taken_entries.size() == taken, $sformatf("init: %0d of %0d released flits to take",
+                                                   taken_entries.size(), taken));
+    foreach (taken_entries[index]) begin
+      @(negedge clk);
+      taken_valid = 1'b1;
+      taken_slot  = 9'(taken_entries[index].slot);
+      @(negedge clk);
+      taken_valid = 1'b0;
+    end
+    if (taken_entries.size() == 0) @(negedge clk);
+    bundle_init[bundle] = 1'b1;
+    @(negedge clk);
+    bundle_init[bundle] = 1'b0;
+    foreach (taken_entries[index]) reader_queue[index % Paths].push_back(taken_entries[index]);
+    $display("flit_store: bundle %0d initialized with %0d flits held and %0d taken", bundle, held,
+             taken_entries.size());
+  endtask
+
+  // Model of an initialization: the bundle's windows and numbering restart,
+  // and flits released to it and not taken are dropped. Returns the flits
+  // discarded.
+  function automatic int forget_bundle(input int bundle);
+    int held = 0;
     for (int vc = 0; vc < 2; vc++) begin
       int stream = bundle * 2 + vc;
       for (int bsn = 0; bsn < 1024; bsn++) begin
@@ -732,27 +813,11 @@ module tb_flit_store;
         parked.delete(index);
       end
     end
-    expect_init[bundle] += held;
-    if (held != 0) event_coverage.sample(EventInitWithFlits);
-    check(taken_entries.size() == taken, $sformatf("init: %0d of %0d released flits to take",
-                                                   taken_entries.size(), taken));
-    foreach (taken_entries[index]) begin
-      @(negedge clk);
-      taken_valid = 1'b1;
-      taken_slot  = 9'(taken_entries[index].slot);
-      @(negedge clk);
-      taken_valid = 1'b0;
-    end
-    if (taken_entries.size() == 0) @(negedge clk);
-    bundle_init[bundle] = 1'b1;
-    @(negedge clk);
-    bundle_init[bundle] = 1'b0;
-    foreach (taken_entries[index]) reader_queue[index % Paths].push_back(taken_entries[index]);
-    $display("flit_store: bundle %0d initialized with %0d flits held and %0d taken", bundle, held,
-             taken_entries.size());
-  endtask
+    return held;
+  endfunction
 
-  task automatic flush_bundle(input int bundle);
+  // Model of a timeout: flits released to the bundle and not taken are dropped
+  function automatic int forget_output(input int bundle);
     int held = 0;
     for (int index = parked.size() - 1; index >= 0; index--) begin
       if (parked[index].out == bundle) begin
@@ -761,6 +826,12 @@ module tb_flit_store;
         parked.delete(index);
       end
     end
+    return held;
+  endfunction
+
+  task automatic flush_bundle(input int bundle);
+    int held;
+    held = forget_output(bundle);
     expect_timeout[bundle] += held;
     if (held != 0) event_coverage.sample(EventTimeoutWithFlits);
     @(negedge clk);
@@ -772,6 +843,305 @@ module tb_flit_store;
 
   task automatic unpark();
     while (parked.size() != 0) dispatch(parked.pop_front());
+  endtask
+
+  // After a mismatch has been reported, the next directed case is judged on
+  // its own events
+  function automatic void settle_events();
+    for (int bundle = 0; bundle < Bundles; bundle++) begin
+      expect_duplicate[bundle] = seen_duplicate[bundle];
+      expect_over[bundle] = seen_over[bundle];
+      expect_unrouted[bundle] = seen_unrouted[bundle];
+      expect_init[bundle] = seen_init[bundle];
+      expect_timeout[bundle] = seen_timeout[bundle];
+    end
+  endfunction
+
+  // Credit for `room` new BSNs on one bundle and VC
+  task automatic wait_room(input int stream, input int room);
+    int waited = 0;
+    int have;
+    have = (credit(stream) - next_bsn[stream]) & 1023;
+    while ((have < room || have > 512) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+      have = (credit(stream) - next_bsn[stream]) & 1023;
+    end
+    if (waited >= 2000) report_state(stream);
+    check(waited < 2000, $sformatf("stream %0d got no credit for %0d flits", stream, room));
+  endtask
+
+  // Returns in the cycle the store takes the kept commit of one BSN
+  task automatic wait_commit(input int stream, input int bsn, output int done);
+    int waited = 0;
+    bit seen = 1'b0;
+    logic [12:0] key;
+    key = {10'(bsn), 1'(stream & 1), 2'(stream >> 1)};
+    do begin
+      @(negedge clk);
+      waited++;
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (s_commit_done[writer] && s_commit_keep[writer] &&
+            s_commit_desc[writer*17+:13] == key) begin
+          seen = 1'b1;
+        end
+      end
+    end while (!seen && waited < 2000);
+    check(seen, $sformatf("stream %0d BSN %0d: commit not taken", stream, bsn & 1023));
+    done = cycle;
+  endtask
+
+  // Initialization or timeout input against a release of the same bundle
+  typedef enum int {
+    InputInit,
+    InputTimeout
+  } input_e;
+
+  localparam int HeldRun = 4;
+
+  covergroup release_input_cg with function sample (
+      input_e kind, int offset, bit from_ready, int bundle, int vc
+  );
+    kind_cp: coverpoint kind {
+      bins init = {InputInit};
+      bins timeout = {InputTimeout};
+    }
+    offset_cp: coverpoint offset {
+      bins cycle_before = {-1};
+      bins same_cycle = {0};
+      bins cycle_after = {1};
+    }
+    start_cp: coverpoint from_ready {
+      bins after_commit = {1'b0};
+      bins on_ready = {1'b1};
+    }
+    bundle_cp: coverpoint bundle {
+      bins bundle_0 = {0};
+      bins bundle_1 = {1};
+      bins bundle_2 = {2};
+      bins bundle_3 = {3};
+    }
+    vc_cp: coverpoint vc {
+      bins vc_0 = {0};
+      bins vc_1 = {1};
+    }
+    kind_offset: cross kind_cp, offset_cp;
+  endgroup
+
+  release_input_cg release_input_coverage = new();
+
+  // A release on offer in the input cycle
+  covergroup offer_cg with function sample (bit own);
+    offer_cp: coverpoint own {
+      bins to_own_output = {1'b1};
+      bins to_other_output = {1'b0};
+    }
+  endgroup
+
+  offer_cg offer_coverage = new();
+
+  // A run of flits waits behind its missing head on one bundle and VC, and the
+  // other VC holds flits behind a gap. The head's commit starts the release,
+  // in the cycle after the commit is done, or with ready held low, in the
+  // cycle ready rises. The input lands in that cycle or one either side.
+  // A commit that the store takes in an input cycle comes with keep low from
+  // its writer, so the input is not placed a cycle before a release that
+  // follows a commit.
+  task automatic release_meets_input(input int bundle, input int vc, input input_e kind,
+                                     input int offset, input bit from_ready);
+    int stream = bundle * 2 + vc;
+    int other = bundle * 2 + 1 - vc;
+    int head;
+    int other_head;
+    int done;
+    int start;
+    int input_cycle;
+    int head_dest;
+    bit offered;
+    bit dropped;
+    bit reached;
+    read_t offer;
+    string phase;
+    string kind_name;
+    string start_name;
+    if (kind == InputInit) kind_name = "initialization";
+    else kind_name = "timeout";
+    if (from_ready) start_name = " on ready";
+    else start_name = "";
+    phase = $sformatf("%s of bundle %0d, VC %0d, %0d cycles from the release%s", kind_name,
+                      bundle, vc, offset, start_name);
+
+    // Held run and the gap on the other VC
+    park_out[bundle] = 1'b1;
+    wait_room(stream, HeldRun + 1);
+    wait_room(other, 3);
+    head = next_bsn[stream];
+    other_head = next_bsn[other];
+    for (int step = 1; step <= HeldRun; step++) begin
+      send(stream, head + step, next_id++, $urandom_range(0, 14), 1'b1);
+    end
+    send(other, other_head + 1, next_id++, $urandom_range(0, 14), 1'b1);
+    send(other, other_head + 2, next_id++, $urandom_range(0, 14), 1'b1);
+    next_bsn[stream] = head + HeldRun + 1;
+    next_bsn[other] = other_head + 3;
+    drain_writers();
+    repeat (4) @(negedge clk);
+
+    // Head of the run
+    if (from_ready) begin
+      ready_hold_until = 1 << 30;
+      ready_hold = 1'b1;
+      repeat (2) @(negedge clk);
+    end
+    // On ready the head waits on offer through the input, for the bundle
+    // itself on VC 0 and for another bundle on VC 1
+    head_dest = 4 * $urandom_range(0, 2) + (vc == 0 ? bundle : (bundle + 1) % Bundles);
+    send(stream, head, next_id++, from_ready ? head_dest : $urandom_range(0, 14), 1'b1);
+    wait_commit(stream, head, done);
+    start = from_ready ? done + 3 : done + 1;
+    ready_hold_until = start;
+    input_cycle = start + offset;
+
+    // Head just before the input
+    while (cycle < input_cycle - 1) @(negedge clk);
+    #2;
+    if (from_ready && offset <= 0) begin
+      reached = m_rel_valid && !m_rel_ready && stored[stream][head&1023] &&
+          int'(m_rel[8:0]) == stored_slot[stream][head&1023];
+      check(reached, $sformatf("%s: head not offered while ready was low", phase));
+    end else begin
+      reached = offset == 0 || release_at[stream][head&1023] == start;
+      check(reached, $sformatf("%s: head not released in cycle %0d", phase, start));
+    end
+    if (reached) release_input_coverage.sample(kind, offset, from_ready, bundle, vc);
+
+    // Input. The store registers its release choice, so a release on offer in
+    // the input cycle was chosen before it and keeps its old BSN. It leaves
+    // after the hold, or is dropped at the table's pulse when it is for the
+    // bundle itself.
+    @(negedge clk);
+    if (kind == InputTimeout) bundle_flush[bundle] = 1'b1;
+    else bundle_init[bundle] = 1'b1;
+    #2;
+    offered = m_rel_valid && !m_rel_ready;
+    if (offered) begin
+      int offer_stream = int'({m_rel[10:9], m_rel[11]});
+      int offer_bsn = release_next[offer_stream] & 1023;
+      check(stored[offer_stream][offer_bsn] &&
+            stored_slot[offer_stream][offer_bsn] == int'(m_rel[8:0]), $sformatf(
+            "%s: offered slot %0d is not the head of stream %0d", phase, m_rel[8:0], offer_stream));
+      offer.slot = int'(m_rel[8:0]);
+      offer.id = stored_id[offer_stream][offer_bsn];
+      offer.stream = offer_stream;
+      offer.out = int'(m_rel[13:12]);
+      offer.epoch = epoch[offer_stream];
+      stored[offer_stream][offer_bsn] = 1'b0;
+      release_next[offer_stream]++;
+    end
+    dropped = offered && offer.out == bundle;
+    if (offered) offer_coverage.sample(dropped);
+    if (offered && !dropped) stale_offers.push_back(offer);
+    if (dropped) dropped_offers.push_back(offer);
+    if (kind == InputTimeout) begin
+      expect_timeout[bundle] += forget_output(bundle) + int'(dropped);
+      @(negedge clk);
+      bundle_flush[bundle] = 1'b0;
+      bundle_init[bundle]  = 1'b1;
+      #2;
+    end else begin
+      expect_init[bundle] += int'(dropped);
+    end
+    expect_init[bundle] += forget_bundle(bundle);
+    @(negedge clk);
+    bundle_init[bundle] = 1'b0;
+    ready_hold = 1'b0;
+    park_out[bundle] = 1'b0;
+    unpark();
+
+    // Fresh numbering on both VCs
+    repeat (3) send_new(stream, 0);
+    repeat (2) send_new(other, 0);
+    drain(phase);
+    check_events(phase);
+    check(stale_offers.size() == 0, $sformatf("%s: offered release did not leave", phase));
+    if (offered) begin
+      $display("flit_store: %s: slot %0d on offer to output %0d", phase, offer.slot, offer.out);
+    end else begin
+      $display("flit_store: %s: nothing on offer", phase);
+    end
+    dropped_offers.delete();
+    settle_events();
+  endtask
+
+  // Commit at the far end of the window, or one past it, in the cycle after
+  // a release of the head has stepped the window by one
+  covergroup window_step_cg with function sample (bit beyond_first);
+    commit_cp: coverpoint beyond_first {
+      bins far_end_after_step = {1'b0};
+      bins one_beyond_after_step = {1'b1};
+    }
+  endgroup
+
+  window_step_cg window_step_coverage = new();
+
+  // The far end of the window after a step falls on the entry the step has
+  // just left. Commits are raised at fixed cycles, and an attempt whose
+  // release or commits were not taken when planned is filled, drained and
+  // tried again.
+  task automatic far_end_after_step(input bit beyond_first);
+    int stream = WideStream;
+    int head;
+    int base_id;
+    int gate;
+    int first;
+    int second;
+    int order[$];
+    bit reached = 1'b0;
+    string phase;
+    if (beyond_first) phase = "one beyond the window after a step";
+    else phase = "far end of the window after a step";
+    first = beyond_first ? Window + 1 : Window;
+    second = beyond_first ? Window : Window + 1;
+    for (int attempt = 0; attempt < 3 && !reached; attempt++) begin
+      wait_room(stream, 1);
+      head = next_bsn[stream];
+      base_id = next_id;
+      next_id += Window + 2;
+      gate = cycle + 24;
+      send_gated(stream, head, base_id, 5, gate);
+      send_gated(stream, head + first, base_id + first, 5, gate + 2);
+      send_gated(stream, head + second, base_id + second, 5, gate + 3);
+      drain_writers();
+      reached = release_at[stream][head&1023] == commit_done_at[stream][head&1023] + 1 &&
+          commit_done_at[stream][(head+first)&1023] == release_at[stream][head&1023] + 1;
+      if (reached) begin
+        $display("flit_store: %s: commit taken in cycle %0d, the head released in cycle %0d",
+                 phase, commit_done_at[stream][(head+first)&1023], release_at[stream][head&1023]);
+        window_step_coverage.sample(beyond_first);
+        check(stored[stream][(head+Window)&1023] &&
+              stored_id[stream][(head+Window)&1023] == base_id + Window,
+              $sformatf("%s: BSN %0d not stored", phase, (head + Window) & 1023));
+        check(!stored[stream][(head+Window+1)&1023], $sformatf(
+              "%s: BSN %0d stored", phase, (head + Window + 1) & 1023));
+      end
+      order.delete();
+      for (int offset = 1; offset < Window; offset++) order.push_back(offset);
+      order.shuffle();
+      foreach (order[index]) begin
+        send(stream, head + order[index], base_id + order[index], 5, 1'b1);
+      end
+      next_bsn[stream] = stored[stream][(head+Window)&1023] ? head + Window + 1 : head + Window;
+
+      // The last fill commit can free up to a whole window of releases, one
+      // a cycle, after the writers are idle
+      drain_writers();
+      for (int waited = 0; waited < 2000 && release_next[stream] != next_bsn[stream]; waited++) begin
+        @(negedge clk);
+      end
+      drain(phase);
+      check_events(phase);
+    end
+    check(reached, $sformatf("%s: commit never taken in the cycle after the step", phase));
   endtask
 
   // Wait of a write for its grant
@@ -941,6 +1311,26 @@ module tb_flit_store;
             "idle bundle: stream %0d holds %0d credits, expected %0d or one more with %0d of %0d lent",
             stream, held, expected, lent(), Pool));
     end
+
+    // Initialization and timeout inputs around the start of a release
+    for (int bundle = 0; bundle < Bundles; bundle++) begin
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int kind = InputInit; kind <= InputTimeout; kind++) begin
+          for (int offset = 0; offset <= 1; offset++) begin
+            release_meets_input(bundle, vc, input_e'(kind), offset, 1'b0);
+          end
+          for (int offset = -1; offset <= 1; offset++) begin
+            release_meets_input(bundle, vc, input_e'(kind), offset, 1'b1);
+          end
+        end
+      end
+    end
+    check_credits("release meets input");
+
+    // Far end of the window after a step
+    far_end_after_step(1'b0);
+    far_end_after_step(1'b1);
+    check_credits("window step");
 
     $display("flit_store: %0d passed, %0d failed", passed, failed);
     $finish;
