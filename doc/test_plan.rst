@@ -61,9 +61,11 @@ planned, and its status changes as the tests land.
        rules: ACK, NAK, timeout and path-down orders, events between paths,
        flush, reads meeting copies, reset in mid-traffic
    * - Flit store bench (``flit_store``)
-     - runs
+     - runs, every seed fails (see `Known issues`_)
      - Classification at the window edges, a group held full, wrap,
-       initialization and timeout with flits held, credits
+       initialization and timeout with flits held, credits, an
+       initialization or timeout input around the start of a release, and a
+       commit at the window's far end just after the window steps
    * - Soft decoder bench (``soft_decoder``)
      - runs
      - Two decoders bit-exact against the fixed-point model on 2,000 noise
@@ -221,11 +223,15 @@ Unit tests
        replay have no bin.
    * - Flit store
      - Classification at d = 0, 255, 256, 511, 512 and 1023, duplicate in
-       window, nine writers with one group full, cut-through release
+       window, nine writers with one group full, cut-through release, an
+       initialization or timeout input in the cycle a release starts and
+       one cycle either side, a commit at d = 255 and 256 in the cycle after
+       the head's release
      - ``write_wait_cg``: ``nine``. ``commit_cg``: ``window_wrap`` and the
-       distance bins ``d_0`` to ``d_1023``. Gap: both groups busy has no
-       bin. The bench samples one group held full (``event_cg``
-       ``one_group_full``).
+       distance bins ``d_0`` to ``d_1023``. ``release_input_cg``,
+       ``offer_cg`` and ``window_step_cg`` for the last two. Gap: both
+       groups busy has no bin. The bench samples one group held full
+       (``event_cg`` ``one_group_full``).
    * - Switch and multipath scheduler
      - Response priority with one request grant in eight, credit stall of
        one VC, weight shares, replay path by state, health figure and round
@@ -744,6 +750,20 @@ two replay buffer agents, for example) are summed.
      - Initialization with flits held, timeout with flits queued, one
        writer group held full (3)
      - none
+   * - ``release_input_cg`` (``flit_store``)
+     - Initialization or timeout input (2) a cycle before, in or a cycle
+       after the cycle a release starts (3), and their cross (6), the
+       release started by a commit or by ready (2), each bundle (4) and VC
+       (2)
+     - none
+   * - ``offer_cg`` (``flit_store``)
+     - A release on offer in the input cycle, for the bundle under the
+       input or for another (2)
+     - none
+   * - ``window_step_cg`` (``flit_store``)
+     - Commit at the window's far end, or one past it, in the cycle after
+       the head's release (2)
+     - none
    * - ``event_cg`` (``link_rx``)
      - Data, control, escalated, lost and back-to-back frames (5), NAK
        sent, NAK held back by a pending block, soft result, a replay that
@@ -972,5 +992,28 @@ more than 2 cycles for its grant.
 Known issues
 ------------
 
-None yet, since no test has run. A test that fails will be listed here with
-its reason and stays in the suite.
+Failing seeds are listed in ``dv/known_failures`` with their reasons and stay
+in the suite.
+
+Flit store release across an initialization or timeout input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flit store bench fails on every seed in both simulators, in its directed
+cases of an input around the start of a release. The unit specification
+(Unit interfaces, Flit store) has the store hold its release to the switch
+from the input cycle to the table's pulse. The store instead hands the
+switch a release that was already on offer, in the input cycle itself
+(72 times in each of seeds 1 to 3 under ``make test``, to every output) or
+in the cycle after it (8 times a seed). When that release is for the bundle
+under the input, the store also counts it as an initialization or timeout
+discard and frees its slot, so the switch holds a freed slot.
+
+For example, in seed 1 bundle 0 VC 0 holds BSN 4 to 7 behind BSN 3, and
+ready is held low. BSN 3 (slot 6, destination 0, so output 0) is committed
+and offered from cycle 18130, ``bundle_init`` of bundle 0 pulses in cycle
+18131, and ready rises in cycle 18132. The bench expects slot 6 to be
+dropped and counted with the four held flits and the two of VC 1. The
+store counts all seven, and also hands slot 6 to the switch in cycle 18132.
+
+The window step cases (a commit at d = 255 and at d = 256 in the cycle after
+the head's release) pass on every seed.
