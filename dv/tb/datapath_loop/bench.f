@@ -1,4 +1,5 @@
 +define+TRO_RAM_CHK_RESET_N=tb_datapath_loop.rst_n
++incdir+dv/include
 -f rtl/common.f
 -f rtl/path.f
 dv/macros/fakeram7_128x64.v

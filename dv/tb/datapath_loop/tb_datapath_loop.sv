@@ -1,6 +1,7 @@
 // Encoder, PHY lanes, receive adapter and hard decoder in one loop
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_datapath_loop;
 
@@ -1150,30 +1151,10 @@ module tb_datapath_loop;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  // A lock rise samples the lane spread it locked with as well
+  `TRO_COVER_SAMPLE(datapath_loop_coverage, if (point == CoverLockRise) lock_coverage.sample(lock_spread);)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) begin
-        datapath_loop_coverage.sample(cover_e'(point));
-        if (point == CoverLockRise) lock_coverage.sample(lock_spread);
-      end
-      cover_seen[point] = count;
-    end
-  end
-
-  task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
-  endtask
+  `TRO_COVER_CHECK
 
   initial begin : main
     bit vectors_ok;
@@ -1253,7 +1234,7 @@ module tb_datapath_loop;
 
     drain();
     u_mon.final_check();
-    check_covers();
+    check_cover_counts();
     $display("adapter latency %0d, encoder latency %0d, verdict latency %0d", adapter_latency_max,
              encoder_latency_max, u_mon.latency_max_seen);
     finish_test();

@@ -1,6 +1,7 @@
 // Hard decoder testbench
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_hard_decoder;
 
@@ -1143,26 +1144,12 @@ module tb_hard_decoder;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  `TRO_COVER_SAMPLE(hard_decoder_coverage)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) hard_decoder_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_CHECK
 
   task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
+    check_cover_counts();
     $display("verdict latency %0d cycles, %0d verdicts", u_mon.latency_max_seen, u_mon.verdicts);
   endtask
 

@@ -1,3 +1,4 @@
++incdir+dv/include
 +incdir+rtl
 dv/bfm/tro_partner_codec_pkg.sv
 dv/bfm/tro_phy_lane_bfm.sv

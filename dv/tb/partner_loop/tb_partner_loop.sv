@@ -1,6 +1,7 @@
 // Two link partners back to back through the PHY lane model
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_partner_loop;
   import tro_partner_codec_pkg::*;
@@ -261,18 +262,7 @@ module tb_partner_loop;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
-
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) partner_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_SAMPLE(partner_coverage)
 
   task automatic check(input bit condition, input string what);
     if (condition) begin

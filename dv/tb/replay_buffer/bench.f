@@ -1,4 +1,5 @@
 +define+TRO_RAM_CHK_RESET_N=(tb_replay_buffer.u_full.rst_n&&tb_replay_buffer.u_small.rst_n)
++incdir+dv/include
 -f rtl/common.f
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v

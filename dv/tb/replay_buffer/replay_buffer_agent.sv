@@ -4,6 +4,7 @@
 // Each step drives one cycle of events, lets the unit settle and compares
 // everything it showed against the model of the replay buffer rules.
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module replay_buffer_agent #(
     parameter int ENTRIES = 32,
@@ -230,18 +231,7 @@ module replay_buffer_agent #(
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
-
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) replay_buffer_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_SAMPLE(replay_buffer_coverage)
 
   function automatic bit coin();
     return $urandom_range(0, 1) == 1;

@@ -1,3 +1,4 @@
++incdir+dv/include
 -f rtl/common.f
 -f rtl/core.f
 dv/macros/fakeram7_128x64.v

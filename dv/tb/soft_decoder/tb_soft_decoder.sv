@@ -1,6 +1,7 @@
 // Soft decoder testbench: two decoders against the fixed-point model
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_soft_decoder;
 
@@ -616,26 +617,12 @@ module tb_soft_decoder;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  `TRO_COVER_SAMPLE(soft_decoder_coverage)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) soft_decoder_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_CHECK
 
   task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
+    check_cover_counts();
 
     for (int d = 0; d < DECODERS; d++) begin
       if (d == 0)
