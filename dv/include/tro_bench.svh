@@ -3,6 +3,31 @@
 `ifndef TRO_BENCH_SVH
 `define TRO_BENCH_SVH
 
+// Pass and fail counts of the bench's own checks, for a bench whose module is
+// tb_NAME and which counts cycles in cycle
+`define TRO_BENCH_CHECKS(NAME) \
+  task automatic pass_check(); \
+    passed++; \
+  endtask \
+\
+  task automatic fail_check(input string what); \
+    failed++; \
+    $display("ERROR %0t cycle %0d tb_%s: %s", $time, cycle, NAME, what); \
+  endtask
+
+// The final line that the run script reads, with the monitors' counts added
+// to the bench's own in TOTAL_PASSED and TOTAL_FAILED
+`define TRO_BENCH_FINISH(NAME, TOTAL_PASSED, TOTAL_FAILED) \
+  task automatic finish_test(); \
+    int total_passed; \
+    int total_failed; \
+    total_passed = TOTAL_PASSED; \
+    total_failed = TOTAL_FAILED; \
+    $display("%s: %0d passed, %0d failed", NAME, total_passed, total_failed); \
+    if (total_failed != 0) $error("%s failed", NAME); \
+    $finish; \
+  endtask
+
 // Cover points. The bench declares cover_e, whose last member is CoverCount, and
 // cover_count(point), the number of times the point has been hit so far. At
 // every falling edge COVERAGE samples each point whose count rose since the

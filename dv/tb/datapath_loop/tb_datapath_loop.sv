@@ -243,24 +243,9 @@ module tb_datapath_loop;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("datapath_loop")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_datapath_loop: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_mon.passed;
-    total_failed = failed + u_mon.failed;
-    $display("datapath_loop: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("datapath_loop failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("datapath_loop", passed + u_mon.passed, failed + u_mon.failed)
 
   initial begin : watchdog
     wait (cycle >= WATCHDOG_CYCLES);

@@ -356,24 +356,9 @@ module tb_hard_decoder;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("hard_decoder")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_hard_decoder: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_mon.passed;
-    total_failed = failed + u_mon.failed;
-    $display("hard_decoder: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("hard_decoder failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("hard_decoder", passed + u_mon.passed, failed + u_mon.failed)
 
   initial begin : watchdog
     wait (cycle >= WATCHDOG_CYCLES);

@@ -273,15 +273,7 @@ module tb_partner_loop;
     end
   endtask
 
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_scoreboard.passed;
-    total_failed = failed + u_scoreboard.failed;
-    $display("partner_loop: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("partner_loop failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("partner_loop", passed + u_scoreboard.passed, failed + u_scoreboard.failed)
 
   initial begin : watchdog
     wait (cycle >= longint'(WATCHDOG_CYCLES));

@@ -144,24 +144,11 @@ module tb_soft_decoder;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("soft_decoder")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_soft_decoder: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + g_decoder[0].u_mon.passed + g_decoder[1].u_mon.passed;
-    total_failed = failed + g_decoder[0].u_mon.failed + g_decoder[1].u_mon.failed;
-    $display("soft_decoder: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("soft_decoder failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("soft_decoder",
+                    passed + g_decoder[0].u_mon.passed + g_decoder[1].u_mon.passed,
+                    failed + g_decoder[0].u_mon.failed + g_decoder[1].u_mon.failed)
 
   initial begin : watchdog
     wait (watchdog_cycles > 0 && cycle >= watchdog_cycles);
