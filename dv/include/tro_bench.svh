@@ -28,6 +28,16 @@
     $finish; \
   endtask
 
+// A cycle watchdog that ends the test with its final line, counting one
+// failure for itself, once CYCLES passes LIMIT
+`define TRO_BENCH_WATCHDOG(NAME, CYCLES, LIMIT, PASSED, FAILED) \
+  always @(posedge clk) begin \
+    if (CYCLES > LIMIT) begin \
+      $display("%s: %0d passed, %0d failed", NAME, PASSED, (FAILED) + 1); \
+      $fatal(1, "%s: watchdog expired", NAME); \
+    end \
+  end
+
 // Cover points. The bench declares cover_e, whose last member is CoverCount, and
 // cover_count(point), the number of times the point has been hit so far. At
 // every falling edge COVERAGE samples each point whose count rose since the

@@ -1,4 +1,7 @@
 // Testbench of tro_clock_gate with enables that change in both clock phases
+
+`include "tro_bench.svh"
+
 module tb_common_clock_gate;
 
   localparam int WatchdogCycles = 8000;
@@ -31,13 +34,9 @@ module tb_common_clock_gate;
   endtask
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_clock_gate: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "common_clock_gate: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_clock_gate", cycles, WatchdogCycles, passed, failed)
 
   always @(posedge gclk) gated_edges++;
 

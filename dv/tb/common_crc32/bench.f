@@ -1,3 +1,4 @@
++incdir+dv/include
 -f rtl/common.f
 dv/checkers/tro_crc32_data_chk.sv
 dv/checkers/tro_crc32_state_chk.sv

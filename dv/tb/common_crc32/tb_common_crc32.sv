@@ -1,4 +1,7 @@
 // Testbench of the CRC-32 step at four data widths against a table-driven byte CRC
+
+`include "tro_bench.svh"
+
 module tb_common_crc32;
 
   localparam int WatchdogCycles = 20000;
@@ -58,13 +61,9 @@ module tb_common_crc32;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_crc32: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "common_crc32: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_crc32", cycles, WatchdogCycles, passed, failed)
 
   task automatic check(input logic condition, input string what);
     if (condition) begin

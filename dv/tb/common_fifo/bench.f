@@ -1,3 +1,4 @@
++incdir+dv/include
 -f rtl/common.f
 dv/checkers/tro_fifo_chk.sv
 formal/tro_fifo_sva.sv

@@ -1,4 +1,7 @@
 // Testbench of tro_fifo: two shapes under random traffic, clears and resets
+
+`include "tro_bench.svh"
+
 module tb_common_fifo;
 
   localparam int WatchdogCycles = 40000;
@@ -29,14 +32,10 @@ module tb_common_fifo;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_fifo: %0d passed, %0d failed", u_small.passed + u_wide.passed,
-               u_small.failed + u_wide.failed + 1);
-      $fatal(1, "common_fifo: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_fifo", cycles, WatchdogCycles, u_small.passed + u_wide.passed,
+                      u_small.failed + u_wide.failed)
 
   task automatic set_traffic(input int valid_percent, input int ready_percent,
                              input int clear_permille);

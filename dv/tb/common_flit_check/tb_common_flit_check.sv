@@ -1,4 +1,5 @@
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 // Testbench of tro_flit_check: random frames with gaps, back to back, corrupted,
 // out of order, aborted and cut by reset
@@ -41,13 +42,9 @@ module tb_common_flit_check;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_flit_check: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "common_flit_check: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_flit_check", cycles, WatchdogCycles, passed, failed)
 
   task automatic check(input logic condition, input string what);
     if (condition) begin

@@ -1,4 +1,7 @@
 // Testbench of the RAM wrappers in flops and in each macro tiling
+
+`include "tro_bench.svh"
+
 module tb_common_ram;
 
   localparam int WatchdogCycles = 20000;
@@ -107,13 +110,9 @@ module tb_common_ram;
   endfunction
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_ram: %0d passed, %0d failed", total_passed(), total_failed() + 1);
-      $fatal(1, "common_ram: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_ram", cycles, WatchdogCycles, total_passed(), total_failed())
 
   initial begin
     int passed;

@@ -1,4 +1,7 @@
 // Testbench of tro_rr_arbiter at four sizes, with resets under traffic
+
+`include "tro_bench.svh"
+
 module tb_common_rr_arbiter;
 
   localparam int WatchdogCycles = 30000;
@@ -47,13 +50,9 @@ module tb_common_rr_arbiter;
   endfunction
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_rr_arbiter: %0d passed, %0d failed", total_passed(), total_failed() + 1);
-      $fatal(1, "common_rr_arbiter: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("common_rr_arbiter", cycles, WatchdogCycles, total_passed(), total_failed())
 
   task automatic set_traffic(input int new_request_percent, input int advance_percent);
     u_one.new_request_percent = new_request_percent;

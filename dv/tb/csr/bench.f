@@ -1,3 +1,4 @@
++incdir+dv/include
 -f rtl/csr.f
 dv/checkers/tro_csr_chk.sv
 dv/bfm/tro_apb_master_bfm.sv

@@ -1,6 +1,7 @@
 // Testbench of tro_csr: register map, wait state, refusals, interrupts, counters and resets
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_csr;
 
@@ -274,13 +275,9 @@ module tb_csr;
   endfunction
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("csr: %0d passed, %0d failed", passed + u_apb.passed, failed + u_apb.failed + 1);
-      $fatal(1, "csr: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("csr", cycles, WatchdogCycles, passed + u_apb.passed, failed + u_apb.failed)
 
   // Random hardware traffic
   function automatic events_t random_event_set();

@@ -1,4 +1,5 @@
 +define+TRO_RAM_CHK_RESET_N=tb_flit_store.rst_n
++incdir+dv/include
 -f rtl/common.f
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v

@@ -1,5 +1,6 @@
 // Testbench of tro_flit_store against a reference model of its classification, release and credits
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_flit_store;
   import flit_store_pkg::*;
@@ -815,12 +816,7 @@ module tb_flit_store;
   end
 
   // Watchdog
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("flit_store: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "flit_store: watchdog expired");
-    end
-  end
+  `TRO_BENCH_WATCHDOG("flit_store", cycle, WatchdogCycles, passed, failed)
 
   initial begin
     int seed;

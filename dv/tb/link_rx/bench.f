@@ -1,4 +1,5 @@
 +define+TRO_RAM_CHK_RESET_N=tb_link_rx.rst_n
++incdir+dv/include
 -f rtl/common.f
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v

@@ -2,6 +2,7 @@
 // port that grants as late as its bound allows
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_link_rx;
 
@@ -498,12 +499,7 @@ module tb_link_rx;
   endtask
 
   // Watchdog
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("link_rx: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "link_rx: watchdog expired");
-    end
-  end
+  `TRO_BENCH_WATCHDOG("link_rx", cycle, WatchdogCycles, passed, failed)
 
   initial begin
     int seed;
