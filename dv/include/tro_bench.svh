@@ -28,6 +28,26 @@
     $finish; \
   endtask
 
+// The check task of a bench or agent that prints each failure after PREFIX,
+// a string that names the bench and, for an agent, its parameters
+`define TRO_BENCH_CHECK(PREFIX) \
+  task automatic check(input logic condition, input string what); \
+    if (condition) begin \
+      passed++; \
+    end else begin \
+      failed++; \
+      $display("%s: %s failed at %0t", PREFIX, what, $time); \
+    end \
+  endtask
+
+// A random data word of WIDTH bits, drawn a byte at a time
+`define TRO_BENCH_RANDOM_WORD(WIDTH) \
+  function automatic logic [WIDTH-1:0] random_word(); \
+    logic [WIDTH-1:0] word; \
+    for (int index = 0; index < WIDTH; index += 8) word[index+:8] = 8'($urandom); \
+    return word; \
+  endfunction
+
 // A cycle watchdog that ends the test with its final line, counting one
 // failure for itself, once CYCLES passes LIMIT
 `define TRO_BENCH_WATCHDOG(NAME, CYCLES, LIMIT, PASSED, FAILED) \

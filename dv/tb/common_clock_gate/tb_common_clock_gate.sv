@@ -24,14 +24,7 @@ module tb_common_clock_gate;
       .gclk       (gclk)
   );
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_clock_gate: %s failed at %0t", what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK("common_clock_gate")
 
   // Watchdog
   always @(posedge clk) cycles <= cycles + 1;

@@ -65,14 +65,7 @@ module tb_common_crc32;
 
   `TRO_BENCH_WATCHDOG("common_crc32", cycles, WatchdogCycles, passed, failed)
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_crc32: %s failed at %0t", what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK("common_crc32")
 
   // Byte table of the reflected polynomial
   logic [31:0] byte_table[256];

@@ -1,4 +1,7 @@
 // Random traffic and scoreboard around one tro_fifo
+
+`include "tro_bench.svh"
+
 module common_fifo_agent #(
     parameter WIDTH  = 8,
     parameter DEPTH  = 4,
@@ -67,20 +70,9 @@ module common_fifo_agent #(
       .level  (level)
   );
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_fifo W%0d D%0d: %s failed at %0t", WIDTH, DEPTH, what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK($sformatf("common_fifo W%0d D%0d", WIDTH, DEPTH))
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int index = 0; index < WIDTH; index += 8) word[index+:8] = 8'($urandom);
-    return word;
-  endfunction
+  `TRO_BENCH_RANDOM_WORD(WIDTH)
 
   // Drive on the falling edge
   initial begin

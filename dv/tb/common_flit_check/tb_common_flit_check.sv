@@ -46,14 +46,7 @@ module tb_common_flit_check;
 
   `TRO_BENCH_WATCHDOG("common_flit_check", cycles, WatchdogCycles, passed, failed)
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_flit_check: %s failed at %0t", what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK("common_flit_check")
 
   // Byte-wise CRC-32 as zlib computes it
   logic [31:0] byte_table[256];

@@ -1,5 +1,6 @@
 +define+TRO_RAM_CHK_RESET_N=1'b0
 +incdir+dv/include
++incdir+dv/tb/common_ram
 -f rtl/common.f
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v

@@ -1,4 +1,8 @@
 // Random accesses and a shadow array around one tro_ram_sp
+
+`include "tro_bench.svh"
+`include "common_ram_agent.svh"
+
 module common_ram_sp_agent #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 64,
@@ -37,29 +41,11 @@ module common_ram_sp_agent #(
       .rdata(rdata)
   );
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_ram sp W%0d D%0d: %s failed at %0t", WIDTH, DEPTH, what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK($sformatf("common_ram sp W%0d D%0d", WIDTH, DEPTH))
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int index = 0; index < WIDTH; index += 8) word[index+:8] = 8'($urandom);
-    return word;
-  endfunction
+  `TRO_BENCH_RANDOM_WORD(WIDTH)
 
-  // A small pool of addresses gives reads right after writes
-  function automatic logic [ADDR_W-1:0] random_address();
-    int pick;
-    pick = ($urandom_range(0, 3) == 0) ?
-        $urandom_range(0, DEPTH - 1) : ((DEPTH - 1) & ($urandom_range(0, 7) * 37));
-    if ($urandom_range(0, 15) == 0) pick = ($urandom_range(0, 1) == 0) ? 0 : DEPTH - 1;
-    return ADDR_W'(pick);
-  endfunction
+  `COMMON_RAM_RANDOM_ADDRESS
 
   initial begin
     for (int index = 0; index < DEPTH; index++) written[index] = 1'b0;

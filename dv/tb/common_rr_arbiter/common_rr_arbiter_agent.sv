@@ -1,4 +1,7 @@
 // Random requesters and a reference round-robin model around one tro_rr_arbiter
+
+`include "tro_bench.svh"
+
 module common_rr_arbiter_agent #(
     parameter N = 4
 ) (
@@ -64,14 +67,7 @@ module common_rr_arbiter_agent #(
       .grant  (grant)
   );
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_rr_arbiter N%0d: %s failed at %0t", N, what, $time);
-    end
-  endtask
+  `TRO_BENCH_CHECK($sformatf("common_rr_arbiter N%0d", N))
 
   function automatic logic [N-1:0] expected_grant();
     logic [N-1:0] result = '0;
