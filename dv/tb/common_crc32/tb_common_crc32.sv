@@ -67,23 +67,7 @@ module tb_common_crc32;
 
   `TRO_BENCH_CHECK("common_crc32")
 
-  // Byte table of the reflected polynomial
-  logic [31:0] byte_table[256];
-
-  initial begin
-    for (int value = 0; value < 256; value++) begin
-      logic [31:0] entry;
-      entry = 32'(value);
-      for (int step = 0; step < 8; step++) begin
-        entry = entry[0] ? ((entry >> 1) ^ 32'hedb88320) : (entry >> 1);
-      end
-      byte_table[value] = entry;
-    end
-  end
-
-  function automatic logic [31:0] byte_update(input logic [31:0] crc, input logic [7:0] value);
-    return (crc >> 8) ^ byte_table[crc[7:0]^value];
-  endfunction
+  `TRO_CRC32_BYTE_TABLE
 
   function automatic logic [31:0] reference(input logic [31:0] crc, input logic [455:0] data,
                                             input int width);

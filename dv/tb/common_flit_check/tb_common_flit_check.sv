@@ -48,25 +48,13 @@ module tb_common_flit_check;
 
   `TRO_BENCH_CHECK("common_flit_check")
 
-  // Byte-wise CRC-32 as zlib computes it
-  logic [31:0] byte_table[256];
-
-  initial begin
-    for (int value = 0; value < 256; value++) begin
-      logic [31:0] entry;
-      entry = 32'(value);
-      for (int step = 0; step < 8; step++) begin
-        entry = entry[0] ? ((entry >> 1) ^ 32'hedb88320) : (entry >> 1);
-      end
-      byte_table[value] = entry;
-    end
-  end
+  `TRO_CRC32_BYTE_TABLE
 
   function automatic logic [31:0] zlib_crc(input logic [`TRO_FRAME_BITS-1:0] frame,
                                            input int bytes);
     logic [31:0] crc = 32'hffffffff;
     for (int index = 0; index < bytes; index++) begin
-      crc = (crc >> 8) ^ byte_table[crc[7:0]^frame[8*index+:8]];
+      crc = byte_update(crc, frame[8*index+:8]);
     end
     return ~crc;
   endfunction
