@@ -1,5 +1,8 @@
 // Testbench of tro_replay_buffer: a full-size unit and one built with four
 // data entries, each driven by its own agent and reference model
+
+`include "tro_bench.svh"
+
 module tb_replay_buffer;
 
   localparam int WatchdogCycles = 600000;
@@ -30,14 +33,10 @@ module tb_replay_buffer;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("replay_buffer: %0d passed, %0d failed", u_full.passed + u_small.passed,
-               u_full.failed + u_small.failed + 1);
-      $fatal(1, "replay_buffer: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
+
+  `TRO_BENCH_WATCHDOG("replay_buffer", cycles, WatchdogCycles, u_full.passed + u_small.passed,
+                      u_full.failed + u_small.failed)
 
   initial begin
     int passed;
