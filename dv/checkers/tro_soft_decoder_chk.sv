@@ -1,4 +1,5 @@
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 // Assertions of the soft decoder's ports
 module tro_soft_decoder_chk #(
@@ -41,17 +42,7 @@ module tro_soft_decoder_chk #(
   assign out_accept = rst_n && m_out_valid && m_out_ready;
   assign out_last = out_accept && (m_out_beat == LAST_BEAT);
 
-  // Check value of a one at position p of a row or column
-  function automatic logic [CHECK_W-1:0] position_check(int position);
-    logic [`TRO_CODE_PARITY:0] remainder;
-    remainder = 1;
-    for (int step = 0; step < N - 2 - position; step++) begin
-      remainder = remainder << 1;
-      if (remainder[`TRO_CODE_PARITY]) remainder = remainder ^ `TRO_HAMMING_POLY;
-    end
-    if (position == N - 1) remainder = 0;
-    return {1'b1, remainder[`TRO_CODE_PARITY-1:0]};
-  endfunction
+  `TRO_CODE_POSITION_CHECK
 
   // Loaded blocks: checks of the hard bits after shortened forcing, frame bits and tag
   logic [    N*CHECK_W-1:0] column_checks;

@@ -1,4 +1,4 @@
-// Pieces shared by the unit benches
+// Pieces shared by the benches and their checkers
 
 `ifndef TRO_BENCH_SVH
 `define TRO_BENCH_SVH
@@ -110,6 +110,20 @@
 \
   function automatic logic [31:0] byte_update(input logic [31:0] crc, input logic [7:0] value); \
     return (crc >> 8) ^ byte_table[crc[7:0]^value]; \
+  endfunction
+
+// Check value of a one at each position of a row or column of the product
+// code, for a checker that declares N and CHECK_W
+`define TRO_CODE_POSITION_CHECK \
+  function automatic logic [CHECK_W-1:0] position_check(int position); \
+    logic [`TRO_CODE_PARITY:0] remainder; \
+    remainder = 1; \
+    for (int step = 0; step < N - 2 - position; step++) begin \
+      remainder = remainder << 1; \
+      if (remainder[`TRO_CODE_PARITY]) remainder = remainder ^ `TRO_HAMMING_POLY; \
+    end \
+    if (position == N - 1) remainder = 0; \
+    return {1'b1, remainder[`TRO_CODE_PARITY-1:0]}; \
   endfunction
 
 `endif

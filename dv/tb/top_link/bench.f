@@ -1,4 +1,5 @@
 +define+TRO_RAM_CHK_RESET_N=tb_top_link.dut_rst_n
++incdir+dv/include
 -f rtl/top.f
 dv/macros/fakeram7_128x64.v
 dv/macros/fakeram7_2048x39.v
