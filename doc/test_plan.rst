@@ -671,6 +671,15 @@ still fail a run that misses one of their counted points, and the replay
 buffer bench fails one that misses a scenario. The other benches sample their covergroups where the event is
 seen.
 
+The falling-edge sampling and the end-of-test check of the counted points
+are written once, as the ``TRO_COVER_SAMPLE`` and ``TRO_COVER_CHECK`` macros
+of ``dv/include/tro_bench.svh``, so such a bench declares only its points
+(``cover_e``), their counts (``cover_count``) and its covergroup. The same
+include holds the other pieces the benches share: the cycle watchdog, the
+check task of the common-cell benches, the final line that the run script
+reads, the reference byte table of the CRC-32 and the decoder checkers'
+position check of the product code.
+
 ``make coverage`` fails a bench whose coverage data has no covergroup bin.
 It also fails a bin that no seed hits, unless ``dv/coverage_gaps`` lists it
 with its reason, and a listed gap that some seed hits. A bin's name is
