@@ -1,4 +1,7 @@
 // Testbench of the CRC-32 step at four data widths against a table-driven byte CRC
+
+`include "tro_bench.svh"
+
 module tb_common_crc32;
 
   localparam int WatchdogCycles = 20000;
@@ -58,40 +61,13 @@ module tb_common_crc32;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_crc32: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "common_crc32: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_crc32: %s failed at %0t", what, $time);
-    end
-  endtask
+  `TRO_BENCH_WATCHDOG("common_crc32", cycles, WatchdogCycles, passed, failed)
 
-  // Byte table of the reflected polynomial
-  logic [31:0] byte_table[256];
+  `TRO_BENCH_CHECK("common_crc32")
 
-  initial begin
-    for (int value = 0; value < 256; value++) begin
-      logic [31:0] entry;
-      entry = 32'(value);
-      for (int step = 0; step < 8; step++) begin
-        entry = entry[0] ? ((entry >> 1) ^ 32'hedb88320) : (entry >> 1);
-      end
-      byte_table[value] = entry;
-    end
-  end
-
-  function automatic logic [31:0] byte_update(input logic [31:0] crc, input logic [7:0] value);
-    return (crc >> 8) ^ byte_table[crc[7:0]^value];
-  endfunction
+  `TRO_CRC32_BYTE_TABLE
 
   function automatic logic [31:0] reference(input logic [31:0] crc, input logic [455:0] data,
                                             input int width);

@@ -1,4 +1,5 @@
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 // Testbench of tro_flit_check: random frames with gaps, back to back, corrupted,
 // out of order, aborted and cut by reset
@@ -41,42 +42,19 @@ module tb_common_flit_check;
   );
 
   // Watchdog
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("common_flit_check: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "common_flit_check: watchdog expired");
-    end
-  end
+  always @(posedge clk) cycles <= cycles + 1;
 
-  task automatic check(input logic condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("common_flit_check: %s failed at %0t", what, $time);
-    end
-  endtask
+  `TRO_BENCH_WATCHDOG("common_flit_check", cycles, WatchdogCycles, passed, failed)
 
-  // Byte-wise CRC-32 as zlib computes it
-  logic [31:0] byte_table[256];
+  `TRO_BENCH_CHECK("common_flit_check")
 
-  initial begin
-    for (int value = 0; value < 256; value++) begin
-      logic [31:0] entry;
-      entry = 32'(value);
-      for (int step = 0; step < 8; step++) begin
-        entry = entry[0] ? ((entry >> 1) ^ 32'hedb88320) : (entry >> 1);
-      end
-      byte_table[value] = entry;
-    end
-  end
+  `TRO_CRC32_BYTE_TABLE
 
   function automatic logic [31:0] zlib_crc(input logic [`TRO_FRAME_BITS-1:0] frame,
                                            input int bytes);
     logic [31:0] crc = 32'hffffffff;
     for (int index = 0; index < bytes; index++) begin
-      crc = (crc >> 8) ^ byte_table[crc[7:0]^frame[8*index+:8]];
+      crc = byte_update(crc, frame[8*index+:8]);
     end
     return ~crc;
   endfunction

@@ -1,6 +1,7 @@
 // Encoder, PHY lanes, receive adapter and hard decoder in one loop
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_datapath_loop;
 
@@ -242,24 +243,9 @@ module tb_datapath_loop;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("datapath_loop")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_datapath_loop: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_mon.passed;
-    total_failed = failed + u_mon.failed;
-    $display("datapath_loop: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("datapath_loop failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("datapath_loop", passed + u_mon.passed, failed + u_mon.failed)
 
   initial begin : watchdog
     wait (cycle >= WATCHDOG_CYCLES);
@@ -1150,30 +1136,10 @@ module tb_datapath_loop;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  // A lock rise samples the lane spread it locked with as well
+  `TRO_COVER_SAMPLE(datapath_loop_coverage, if (point == CoverLockRise) lock_coverage.sample(lock_spread);)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) begin
-        datapath_loop_coverage.sample(cover_e'(point));
-        if (point == CoverLockRise) lock_coverage.sample(lock_spread);
-      end
-      cover_seen[point] = count;
-    end
-  end
-
-  task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
-  endtask
+  `TRO_COVER_CHECK
 
   initial begin : main
     bit vectors_ok;
@@ -1253,7 +1219,7 @@ module tb_datapath_loop;
 
     drain();
     u_mon.final_check();
-    check_covers();
+    check_cover_counts();
     $display("adapter latency %0d, encoder latency %0d, verdict latency %0d", adapter_latency_max,
              encoder_latency_max, u_mon.latency_max_seen);
     finish_test();

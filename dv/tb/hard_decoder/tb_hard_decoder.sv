@@ -1,6 +1,7 @@
 // Hard decoder testbench
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_hard_decoder;
 
@@ -355,24 +356,9 @@ module tb_hard_decoder;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("hard_decoder")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_hard_decoder: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_mon.passed;
-    total_failed = failed + u_mon.failed;
-    $display("hard_decoder: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("hard_decoder failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("hard_decoder", passed + u_mon.passed, failed + u_mon.failed)
 
   initial begin : watchdog
     wait (cycle >= WATCHDOG_CYCLES);
@@ -1143,26 +1129,12 @@ module tb_hard_decoder;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  `TRO_COVER_SAMPLE(hard_decoder_coverage)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) hard_decoder_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_CHECK
 
   task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
+    check_cover_counts();
     $display("verdict latency %0d cycles, %0d verdicts", u_mon.latency_max_seen, u_mon.verdicts);
   endtask
 

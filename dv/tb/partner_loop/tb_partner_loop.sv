@@ -1,6 +1,7 @@
 // Two link partners back to back through the PHY lane model
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_partner_loop;
   import tro_partner_codec_pkg::*;
@@ -261,18 +262,7 @@ module tb_partner_loop;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
-
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) partner_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_SAMPLE(partner_coverage)
 
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -283,15 +273,7 @@ module tb_partner_loop;
     end
   endtask
 
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + u_scoreboard.passed;
-    total_failed = failed + u_scoreboard.failed;
-    $display("partner_loop: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("partner_loop failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("partner_loop", passed + u_scoreboard.passed, failed + u_scoreboard.failed)
 
   initial begin : watchdog
     wait (cycle >= longint'(WATCHDOG_CYCLES));

@@ -1,6 +1,7 @@
 // Soft decoder testbench: two decoders against the fixed-point model
 
 `include "tro_defs.vh"
+`include "tro_bench.svh"
 
 module tb_soft_decoder;
 
@@ -143,24 +144,11 @@ module tb_soft_decoder;
 
   // Checks and the final line
 
-  task automatic pass_check();
-    passed++;
-  endtask
+  `TRO_BENCH_CHECKS("soft_decoder")
 
-  task automatic fail_check(input string what);
-    failed++;
-    $display("ERROR %0t cycle %0d tb_soft_decoder: %s", $time, cycle, what);
-  endtask
-
-  task automatic finish_test();
-    int total_passed;
-    int total_failed;
-    total_passed = passed + g_decoder[0].u_mon.passed + g_decoder[1].u_mon.passed;
-    total_failed = failed + g_decoder[0].u_mon.failed + g_decoder[1].u_mon.failed;
-    $display("soft_decoder: %0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) $error("soft_decoder failed");
-    $finish;
-  endtask
+  `TRO_BENCH_FINISH("soft_decoder",
+                    passed + g_decoder[0].u_mon.passed + g_decoder[1].u_mon.passed,
+                    failed + g_decoder[0].u_mon.failed + g_decoder[1].u_mon.failed)
 
   initial begin : watchdog
     wait (watchdog_cycles > 0 && cycle >= watchdog_cycles);
@@ -616,26 +604,12 @@ module tb_soft_decoder;
     endcase
   endfunction
 
-  int cover_seen[CoverCount];
+  `TRO_COVER_SAMPLE(soft_decoder_coverage)
 
-  initial foreach (cover_seen[point]) cover_seen[point] = 0;
-
-  always @(negedge clk) begin : cover_sample
-    int count;
-    for (int point = 0; point < CoverCount; point++) begin
-      count = cover_count(cover_e'(point));
-      if (count > cover_seen[point]) soft_decoder_coverage.sample(cover_e'(point));
-      cover_seen[point] = count;
-    end
-  end
+  `TRO_COVER_CHECK
 
   task automatic check_covers();
-    cover_e point;
-    for (int index = 0; index < CoverCount; index++) begin
-      point = cover_e'(index);
-      if (cover_count(point) == 0) fail_check($sformatf("cover point %s never hit", point.name()));
-      else pass_check();
-    end
+    check_cover_counts();
 
     for (int d = 0; d < DECODERS; d++) begin
       if (d == 0)
