@@ -205,11 +205,15 @@ The switch keeps the downstream credit G per output bundle and VC. A credit of p
 Flit store
 ~~~~~~~~~~
 
-``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule. ``bundle_usable`` of b is high when b has an enabled path.
+``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule, and so may the store's release during its hold (below). ``bundle_usable`` of b is high when b has an enabled path.
 
 ``taken_valid`` pulses with ``taken_slot`` in the cycle a link transmit takes a new flit from the multipath scheduler, and the store marks the slot taken in its table one cycle later. A pulse for output b discards only the released slots of b that are not taken. A taken slot is freed by its read, because the link transmit reads every new flit it has taken. The multipath scheduler hands out nothing for b in the cycle of b's pulse input, so every take for b is marked before the table's pulse, which comes at least one cycle after the input. The store also holds its release to the switch from the input cycle to the table's pulse. The switch drops its queues in the input cycle, so a release in between would leave a slot queued that the table then frees.
 
-The reorder can release a commit in the cycle it is classified, so its release choice is combinational from the commit register. The store registers the chosen slot with its output bundle, and the slot's table entry turns released (or free, for a flit with no usable route) one cycle after the choice. This keeps the decode of the slot to all 512 entries off the path from the commit. In the cycle between, the free-slot search, the take mark, the read start and the orphan count see the new state through a bypass (``slot_state``). A pulse reads the table without the bypass, which is safe because the release hold keeps every pulse out of a cycle with a pending mark. The reorder clears the window entry that a step leaves one cycle late for the same reason, and reads it as empty until then.
+The release waits in a register until the switch takes it, and its slot stays held in the table until then. The hold gates both ``m_rel_valid`` and the store's view of ``m_rel_ready``, so a release already on offer disappears from the port for the held cycles, an exception to the stream rule, and no handshake can happen in them. The gate is an OR of the pulse inputs and two flops in front of one AND, which keeps the path from ``bundle_init`` and ``bundle_flush`` to ``m_rel_valid`` short. At the table's pulse a waiting release is treated like the held flits of its input bundle. An initialization of that input discards it and counts it with ``ev_init_discard`` of the input. Any other pulse, including a timeout or initialization of its output bundle, leaves it waiting, and it is offered again after the hold. For example, with ready low, BSN 3 of bundle 0 VC 0 on offer to output 0 and BSN 4 to 7 held behind it, ``bundle_init`` of bundle 0 takes the offer off the port, and the table's pulse frees all five slots and counts them with bundle 0's initialization discards. A timeout of bundle 0 in that state counts nothing for the offer, and the initialization that follows it discards the offer.
+
+We discard a waiting release with its input rather than its output for two reasons. Its slot is still held, so the input's initialization frees it with the same table rule as the rest of the window, and a pulse for its output never frees a slot that the switch will be handed later. A release for output b that reaches the switch after b's pulse is a new flit for the emptied queues, like one released a cycle later.
+
+The reorder can release a commit in the cycle it is classified, so its release choice is combinational from the commit register. A flit with no usable route is discarded by that choice, and its table entry turns free one cycle later. A release turns the entry released one cycle after the handshake on ``m_rel``. A discard and a handshake can fall in the same cycle, so each has its own mark register. This keeps the decode of the slot to all 512 entries off the path from the commit. In the cycle between, the free-slot search, the take mark, the read start and the orphan count see the new state through a bypass (``slot_state``). A pulse reads the table without the bypass, which is safe because the release hold keeps every pulse out of a cycle with a pending mark. The reorder clears the window entry that a step leaves one cycle late for the same reason, and reads it as empty until then.
 
 Soft decoding
 ~~~~~~~~~~~~~
