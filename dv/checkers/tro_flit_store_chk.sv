@@ -38,9 +38,11 @@ module tro_flit_store_chk #(
     // Internal state
     input logic [SLOTS*3-1:0] slot_state,
     input logic [SLOTS*3-1:0] table_state,
+    input logic release_offer,
     input logic release_mark_valid,
-    input logic release_mark_discard,
     input logic [8:0] release_mark_slot,
+    input logic discard_mark_valid,
+    input logic [8:0] discard_mark_slot,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
     input logic [8:0] write_slot,
@@ -167,16 +169,36 @@ module tro_flit_store_chk #(
     else $error("tro_flit_store: read and write start in group %0d in one cycle", group);
   end
 
-  // Release handshake
-  // A release for an output that is initialized or timed out is dropped
+  // Release handshake. The offer is the reorder's release register, which
+  // m_rel_valid shows outside the hold. An offer stays until the switch takes
+  // it or an initialization of its input drops it.
+  logic release_handshake;
+
+  assign release_handshake = m_rel_valid && m_rel_ready;
+
   a_rel_held :
-  assert property (@(posedge clk) rst_n && m_rel_valid && !m_rel_ready && !release_drop
-      |=> !rst_n || (m_rel_valid && $stable(m_rel)))
+  assert property (@(posedge clk) rst_n && release_offer && !release_handshake && !release_drop
+      |=> !rst_n || (release_offer && $stable(m_rel)))
   else $error("tro_flit_store: release withdrawn or changed before ready");
 
-  a_rel_slot_released :
-  assert property (@(posedge clk) rst_n && m_rel_valid |-> slot_state[m_rel[8:0]*3+:3] == SlotReleased)
-  else $error("tro_flit_store: release of slot %0d that is not in the released state", m_rel[8:0]);
+  a_rel_drop_input :
+  assert property (@(posedge clk) rst_n && release_offer && release_init &&
+      (m_rel[10:9] == release_init_bundle) |-> release_dropped)
+  else $error("tro_flit_store: offer of slot %0d kept across the initialization of its input",
+              m_rel[8:0]);
+
+  a_rel_drop_only_input :
+  assert property (@(posedge clk) rst_n && release_dropped |->
+      release_offer && release_init && (m_rel[10:9] == release_init_bundle))
+  else $error("tro_flit_store: offer of slot %0d dropped without an initialization of its input",
+              m_rel[8:0]);
+
+  // A slot on offer is still held in the table, and turns released only
+  // once the switch has taken it
+  a_rel_slot_held :
+  assert property (@(posedge clk) rst_n && release_offer |-> slot_state[m_rel[8:0]*3+:3] == SlotHeld)
+  else $error("tro_flit_store: offer of slot %0d that is not held (state %0d)", m_rel[8:0],
+              slot_state[m_rel[8:0]*3+:3]);
 
   // A link transmit takes only released slots
   a_taken_released :
@@ -340,16 +362,22 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
 
-  // A release or discard is marked in the slot table a cycle late. The slot must still
-  // be held then, and no pulse may come in that cycle, because the pulse
-  // reads the table without the pending mark.
+  // A handshake or an unrouted discard is marked in the slot table a cycle
+  // late. The slot must still be held then, and no pulse may come in that
+  // cycle, because the pulse reads the table without the pending mark.
   a_mark_held :
   assert property (@(posedge clk) rst_n && release_mark_valid |->
       table_state[release_mark_slot*3+:3] == SlotHeld)
   else $error("tro_flit_store: release mark of slot %0d that is not held", release_mark_slot);
 
+  a_discard_mark_held :
+  assert property (@(posedge clk) rst_n && discard_mark_valid |->
+      table_state[discard_mark_slot*3+:3] == SlotHeld)
+  else $error("tro_flit_store: discard mark of slot %0d that is not held", discard_mark_slot);
+
   a_mark_pulse :
-  assert property (@(posedge clk) rst_n && release_mark_valid |-> !release_drop)
+  assert property (@(posedge clk) rst_n && (release_mark_valid || discard_mark_valid) |->
+      !release_drop)
   else $error("tro_flit_store: initialization or timeout pulse with a release mark pending");
 
   // Initialization and timeout inputs still waiting for the table's pulse
@@ -373,19 +401,44 @@ module tro_flit_store_chk #(
   end
 
   // The switch drops its queues in the input cycle, so nothing may be
-  // released or discarded from then until the table's pulse
+  // released, discarded or handed over from then until the table's pulse
+  logic input_hold;
+
+  assign input_hold = (|bundle_init) || (|bundle_flush) || (|init_waiting_reg) ||
+      (|flush_waiting_reg);
+
   a_release_held :
-  assert property (@(posedge clk) rst_n &&
-      ((|bundle_init) || (|bundle_flush) || (|init_waiting_reg) || (|flush_waiting_reg)) |->
-      !release_step)
+  assert property (@(posedge clk) rst_n && input_hold |-> !release_step)
   else $error("tro_flit_store: release between an initialization or timeout input and its pulse");
 
+  a_handshake_held :
+  assert property (@(posedge clk) rst_n && input_hold |-> !release_handshake)
+  else
+    $error(
+        "tro_flit_store: slot %0d handed to the switch between an input and its pulse", m_rel[8:0]
+    );
+
+  // Outside the hold the offer is shown
+  a_rel_shown :
+  assert property (@(posedge clk) rst_n |-> m_rel_valid == (release_offer && !input_hold))
+  else $error("tro_flit_store: release valid %0b with offer %0b and hold %0b", m_rel_valid,
+              release_offer, input_hold);
+
+  logic [SLOTS*3-1:0] marked_state;
+
+  always_comb begin
+    marked_state = table_state;
+    if (discard_mark_valid) begin
+      marked_state[discard_mark_slot*3+:3] = SlotFree;
+    end
+    if (release_mark_valid) begin
+      marked_state[release_mark_slot*3+:3] = SlotReleased;
+    end
+  end
+
   a_mark_state :
-  assert property (@(posedge clk) rst_n |-> slot_state == (release_mark_valid ?
-      (table_state & ~((SLOTS*3)'(7) << (release_mark_slot*3))) |
-      ((SLOTS*3)'(release_mark_discard ? SlotFree : SlotReleased) << (release_mark_slot*3)) :
-      table_state))
-  else $error("tro_flit_store: slot state differs from the table and its release mark");
+  assert property (@(posedge clk) rst_n |-> slot_state == marked_state)
+  else $error("tro_flit_store: slot state differs from the table and its marks");
 
   // The slot the sweep frees is a discarded one
   a_sweep_discarded :
@@ -433,7 +486,6 @@ module tro_flit_store_chk #(
   logic [9:0] release_bsn_reg;
   logic last_valid;
   logic last_taken;
-  logic stale_release;
 
   logic release_new;
   logic release_taken;
@@ -464,9 +516,9 @@ module tro_flit_store_chk #(
   int kept_slot;
 
   always_comb begin
-    release_new = m_rel_valid && (!last_valid || last_taken);
-    release_taken = m_rel_valid && m_rel_ready;
-    release_leaves = m_rel_valid && (m_rel_ready || release_dropped);
+    release_new = release_offer && (!last_valid || last_taken);
+    release_taken = release_handshake;
+    release_leaves = release_offer && (release_handshake || release_dropped);
     release_stream = int'({m_rel[10:9], m_rel[11]});
     release_slot = m_rel[8:0];
     release_bsn = release_new ? moved[release_stream] : release_bsn_reg;
@@ -529,7 +581,7 @@ module tro_flit_store_chk #(
       if ((owner[slot] == OwnerWindow) && (slot_stream[slot] >= 0) &&
           held[slot_stream[slot]][slot_bsn[slot]] &&
           (held_slot[slot_stream[slot]][slot_bsn[slot]] == 9'(slot)) &&
-          !(m_rel_valid && (release_slot == 9'(slot))) &&
+          !(release_offer && (release_slot == 9'(slot))) &&
           (int'(10'(slot_bsn[slot] - head[slot_stream[slot]])) >= WINDOW)) begin
         kept = 1'b0;
         kept_slot = slot;
@@ -560,9 +612,8 @@ module tro_flit_store_chk #(
       end
       last_valid <= 1'b0;
       last_taken <= 1'b0;
-      stale_release <= 1'b0;
     end else begin
-      last_valid <= m_rel_valid;
+      last_valid <= release_offer;
       last_taken <= release_taken;
       release_bsn_reg <= release_bsn;
 
@@ -581,13 +632,14 @@ module tro_flit_store_chk #(
         end
       end
 
-      // A release leaves when the switch takes it or a timeout drops it
+      // A release leaves when the switch takes it or an initialization of its
+      // input drops it
       for (int stream = 0; stream < STREAMS; stream++) begin
         moved[stream] <= moved[stream] + 10'(release_new && (release_stream == stream)) +
             10'(release_discard && (discard_stream == stream));
       end
       if (release_taken) owner[release_slot] <= OwnerSwitch;
-      if (release_leaves && !stale_release) held[release_stream][release_bsn] <= 1'b0;
+      if (release_leaves) held[release_stream][release_bsn] <= 1'b0;
 
       if (release_discard) begin
         owner[release_discard_slot] <= OwnerFree;
@@ -620,8 +672,8 @@ module tro_flit_store_chk #(
 
       if (sweep_go) owner[sweep_slot] <= OwnerFree;
 
-      // Initialization restarts the bundle's BSNs and discards what it holds.
-      // A release of that bundle already offered keeps its old BSN.
+      // Initialization restarts the bundle's BSNs and discards what it holds,
+      // its offer included
       if (release_init) begin
         for (int stream = 0; stream < STREAMS; stream++) begin
           if ((stream >> 1) == int'(release_init_bundle)) begin
@@ -629,12 +681,6 @@ module tro_flit_store_chk #(
             for (int bsn = 0; bsn < 1024; bsn++) held[stream][bsn] <= 1'b0;
           end
         end
-      end
-      if (release_init && m_rel_valid && !release_leaves &&
-          ((release_stream >> 1) == int'(release_init_bundle))) begin
-        stale_release <= 1'b1;
-      end else if (release_leaves) begin
-        stale_release <= 1'b0;
       end
     end
   end
@@ -654,8 +700,8 @@ module tro_flit_store_chk #(
       ready_wait <= ready_wait + 1;
     end
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (!rst_n || !fair || (release_taken && !stale_release && (release_stream == stream)) ||
-          !((m_rel_valid && !stale_release && (release_stream == stream)) ||
+      if (!rst_n || !fair || (release_taken && (release_stream == stream)) ||
+          !((release_offer && (release_stream == stream)) ||
             held[stream][head[stream]])) begin
         head_wait[stream] <= 0;
       end else begin
@@ -674,12 +720,25 @@ module tro_flit_store_chk #(
     );
 
   a_release_stored :
-  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_owned)
+  assert property (@(posedge clk) rst_n && release_offer |-> release_owned)
   else
     $error(
         "tro_flit_store: release of slot %0d that holds no stored flit (%0d)",
         release_slot,
         owner[release_slot]
+    );
+
+  // A slot is handed to the switch only while the table still holds it, never
+  // after a pulse discarded it or anything freed it
+  a_handshake_live :
+  assert property (@(posedge clk) rst_n && release_handshake |->
+      (slot_state[m_rel[8:0]*3+:3] == SlotHeld) && (owner[m_rel[8:0]] == OwnerWindow))
+  else
+    $error(
+        "tro_flit_store: slot %0d handed to the switch in state %0d, owner %0d",
+        m_rel[8:0],
+        slot_state[m_rel[8:0]*3+:3],
+        owner[m_rel[8:0]]
     );
 
   a_commit_outcome :
@@ -695,7 +754,7 @@ module tro_flit_store_chk #(
     );
 
   a_release_in_order :
-  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_in_order)
+  assert property (@(posedge clk) rst_n && release_offer |-> release_in_order)
   else
     $error(
         "tro_flit_store: release of slot %0d on stream %0d is not the flit of BSN %0d",
@@ -705,7 +764,7 @@ module tro_flit_store_chk #(
     );
 
   a_release_unique :
-  assert property (@(posedge clk) rst_n && m_rel_valid && !stale_release |-> release_in_place)
+  assert property (@(posedge clk) rst_n && release_offer |-> release_in_place)
   else
     $error(
         "tro_flit_store: slot %0d released in the place of stream %0d BSN %0d",
@@ -772,9 +831,11 @@ bind tro_flit_store tro_flit_store_chk #(
     .bundle_flush       (bundle_flush),
     .slot_state         (slot_state),
     .table_state        (state_reg),
+    .release_offer      (release_offer),
     .release_mark_valid (release_mark_valid_reg),
-    .release_mark_discard(release_mark_discard_reg),
     .release_mark_slot  (release_mark_slot_reg),
+    .discard_mark_valid (discard_mark_valid_reg),
+    .discard_mark_slot  (discard_mark_slot_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),
     .write_slot         (write_slot),

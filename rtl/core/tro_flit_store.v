@@ -280,6 +280,9 @@ module tro_flit_store #(
   // from the input pulse to the table's pulse. A bit that pulse_go clears
   // needs no term of its own, because pulse_go holds the release by itself,
   // so the hold is taken from the pending flop and not from the next bits.
+  // The hold closes both valid and ready of the release port, so an offer
+  // already standing falls for those cycles. That path from the inputs is an
+  // OR of the pulse inputs and two flops in front of one AND.
   wire release_hold = (|bundle_init) || (|bundle_flush) || pending || pulse_go;
 
   // The credit unit takes the initialization from flops of its own, one per
@@ -500,9 +503,8 @@ module tro_flit_store #(
 
   // Reorder windows and release
   wire commit_stored;
-  wire release_load;
-  wire [SLOT_W-1:0] release_load_slot;
-  wire [BUNDLE_W-1:0] release_load_bundle;
+  wire release_offer;
+  wire release_open = m_rel_ready && !release_hold;
   wire release_discard;
   wire [SLOT_W-1:0] release_discard_slot;
   wire [BUNDLE_W-1:0] release_discard_bundle;
@@ -525,15 +527,10 @@ module tro_flit_store #(
       .commit_stored         (commit_stored),
       .init_valid            (pulse_go && pulse_init),
       .init_bundle           (pulse_bundle),
-      .drop_valid            (pulse_go),
-      .drop_bundle           (pulse_bundle),
       .hold                  (release_hold),
-      .m_rel_valid           (m_rel_valid),
-      .m_rel_ready           (m_rel_ready),
+      .m_rel_valid           (release_offer),
+      .m_rel_ready           (release_open),
       .m_rel                 (m_rel),
-      .release_load          (release_load),
-      .release_load_slot     (release_load_slot),
-      .release_load_bundle   (release_load_bundle),
       .release_discard       (release_discard),
       .release_discard_slot  (release_discard_slot),
       .release_discard_bundle(release_discard_bundle),
@@ -542,6 +539,8 @@ module tro_flit_store #(
       .ev_over_credit        (ev_over_credit),
       .ev_unrouted           (ev_unrouted)
   );
+
+  assign m_rel_valid = release_offer && !release_hold;
 
   // Sweep of discarded slots
   reg [SLOTS-1:0] discarded_bits;
@@ -615,29 +614,34 @@ module tro_flit_store #(
     end
   end
 
-  // Release marks. The reorder's release choice is combinational from the
-  // commit, so we register the released or discarded slot before decoding
-  // it to every slot. In the cycle between the choice and its mark,
-  // slot_state shows the slot's new state to the table's readers. No pulse
-  // falls in that cycle, because the release is held while a pulse is
-  // pending.
+  // Release and discard marks. A slot on offer stays held in the table and
+  // turns released once the switch takes it, so a pulse treats an offer like
+  // the held flits of its input. The unrouted discard is combinational from
+  // the commit, and it can fall in the cycle of a handshake, so each has its
+  // own register and is decoded to every slot a cycle later. In that cycle
+  // slot_state shows the new state to the table's readers. No pulse falls in
+  // it, because the release is held while a pulse is pending.
   reg release_mark_valid_reg;
-  reg release_mark_discard_reg;
   reg [SLOT_W-1:0] release_mark_slot_reg;
   reg [BUNDLE_W-1:0] release_mark_bundle_reg;
+  reg discard_mark_valid_reg;
+  reg [SLOT_W-1:0] discard_mark_slot_reg;
   reg [SLOTS-1:0] release_mark_hot;
+  reg [SLOTS-1:0] discard_mark_hot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_mark_valid_reg <= 1'b0;
-      release_mark_discard_reg <= 1'b0;
-      release_mark_slot_reg <= {SLOT_W{1'b0}};
+      release_mark_valid_reg  <= 1'b0;
+      release_mark_slot_reg   <= {SLOT_W{1'b0}};
       release_mark_bundle_reg <= {BUNDLE_W{1'b0}};
+      discard_mark_valid_reg  <= 1'b0;
+      discard_mark_slot_reg   <= {SLOT_W{1'b0}};
     end else begin
-      release_mark_valid_reg <= release_load || release_discard;
-      release_mark_discard_reg <= release_discard;
-      release_mark_slot_reg <= release_discard ? release_discard_slot : release_load_slot;
-      release_mark_bundle_reg <= release_load_bundle;
+      release_mark_valid_reg  <= m_rel_valid && m_rel_ready;
+      release_mark_slot_reg   <= m_rel[`TRO_RELEASE_SLOT];
+      release_mark_bundle_reg <= m_rel[`TRO_RELEASE_OUT_BUNDLE];
+      discard_mark_valid_reg  <= release_discard;
+      discard_mark_slot_reg   <= release_discard_slot;
     end
   end
 
@@ -645,12 +649,14 @@ module tro_flit_store #(
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       release_mark_hot[slot_index] = release_mark_valid_reg &&
           (release_mark_slot_reg == slot_index[SLOT_W-1:0]);
-      if (!release_mark_hot[slot_index]) begin
-        slot_state[slot_index*STATE_W+:STATE_W] = state_reg[slot_index*STATE_W+:STATE_W];
-      end else if (release_mark_discard_reg) begin
+      discard_mark_hot[slot_index] = discard_mark_valid_reg &&
+          (discard_mark_slot_reg == slot_index[SLOT_W-1:0]);
+      if (release_mark_hot[slot_index]) begin
+        slot_state[slot_index*STATE_W+:STATE_W] = SLOT_RELEASED;
+      end else if (discard_mark_hot[slot_index]) begin
         slot_state[slot_index*STATE_W+:STATE_W] = SLOT_FREE;
       end else begin
-        slot_state[slot_index*STATE_W+:STATE_W] = SLOT_RELEASED;
+        slot_state[slot_index*STATE_W+:STATE_W] = state_reg[slot_index*STATE_W+:STATE_W];
       end
     end
   end
@@ -682,12 +688,12 @@ module tro_flit_store #(
           end
         end
 
-        if (release_mark_hot[slot_index] && !release_mark_discard_reg) begin
+        if (release_mark_hot[slot_index]) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_RELEASED;
           out_bundle_reg[slot_index*BUNDLE_W+:BUNDLE_W] <= release_mark_bundle_reg;
         end
 
-        if (release_mark_hot[slot_index] && release_mark_discard_reg) begin
+        if (discard_mark_hot[slot_index]) begin
           state_reg[slot_index*STATE_W+:STATE_W] <= SLOT_FREE;
         end
 

@@ -28,22 +28,17 @@ module tro_fs_reorder #(
     output wire [`TRO_OUTCOME_W-1:0] commit_outcome,
     output wire                      commit_stored,
 
-    // Bundle initialization, dropped output and release hold
+    // Bundle initialization and release hold
     input wire                        init_valid,
     input wire [`TRO_BUNDLE_ID_W-1:0] init_bundle,
-    input wire                        drop_valid,
-    input wire [`TRO_BUNDLE_ID_W-1:0] drop_bundle,
     input wire                        hold,
 
-    // Release to the switch
+    // Release to the switch, through the store's hold gate
     output wire                      m_rel_valid,
     input  wire                      m_rel_ready,
     output wire [`TRO_RELEASE_W-1:0] m_rel,
 
-    // Slot moves
-    output wire                        release_load,
-    output wire [  `TRO_SLOT_ID_W-1:0] release_load_slot,
-    output wire [`TRO_BUNDLE_ID_W-1:0] release_load_bundle,
+    // Unrouted discards
     output wire                        release_discard,
     output wire [  `TRO_SLOT_ID_W-1:0] release_discard_slot,
     output wire [`TRO_BUNDLE_ID_W-1:0] release_discard_bundle,
@@ -308,7 +303,11 @@ module tro_fs_reorder #(
   wire can_load = !rel_valid_reg || m_rel_ready;
   assign step = (|candidate) && (can_load || !route_ok);
   wire load = step && route_ok;
-  wire drop = drop_valid && rel_valid_reg && (rel_reg[`TRO_RELEASE_OUT_BUNDLE] == drop_bundle);
+
+  // The release register still belongs to its input's window, so an
+  // initialization of that input drops it with the held flits. A pulse for
+  // its output leaves it, because the switch has nothing of it to drop.
+  wire drop = init_valid && rel_valid_reg && (rel_reg[`TRO_RELEASE_IN_BUNDLE] == init_bundle);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -423,10 +422,7 @@ module tro_fs_reorder #(
     end
   end
 
-  // Slot moves
-  assign release_load = load;
-  assign release_load_slot = chosen_slot;
-  assign release_load_bundle = out_bundle;
+  // Unrouted discards
   assign release_discard = step && !route_ok;
   assign release_discard_slot = chosen_slot;
   assign release_discard_bundle = chosen_bundle;
