@@ -61,7 +61,7 @@ planned, and its status changes as the tests land.
        rules: ACK, NAK, timeout and path-down orders, events between paths,
        flush, reads meeting copies, reset in mid-traffic
    * - Flit store bench (``flit_store``)
-     - runs, every seed fails (see `Known issues`_)
+     - runs
      - Classification at the window edges, a group held full, wrap,
        initialization and timeout with flits held, credits, an
        initialization or timeout input around the start of a release, and a
@@ -1079,25 +1079,9 @@ Known issues
 Failing seeds are listed in ``dv/known_failures`` with their reasons and stay
 in the suite.
 
-Flit store release across an initialization or timeout input
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The flit store bench fails on every seed in both simulators, in its directed
-cases of an input around the start of a release. The unit specification
-(Unit interfaces, Flit store) has the store hold its release to the switch
-from the input cycle to the table's pulse. The store instead hands the
-switch a release that was already on offer, in the input cycle itself
-(72 times in each of seeds 1 to 3 under ``make test``, to every output) or
-in the cycle after it (8 times a seed). When that release is for the bundle
-under the input, the store also counts it as an initialization or timeout
-discard and frees its slot, so the switch holds a freed slot.
-
-For example, in seed 1 bundle 0 VC 0 holds BSN 4 to 7 behind BSN 3, and
-ready is held low. BSN 3 (slot 6, destination 0, so output 0) is committed
-and offered from cycle 18130, ``bundle_init`` of bundle 0 pulses in cycle
-18131, and ready rises in cycle 18132. The bench expects slot 6 to be
-dropped and counted with the four held flits and the two of VC 1. The
-store counts all seven, and also hands slot 6 to the switch in cycle 18132.
-
-The window step cases (a commit at d = 255 and at d = 256 in the cycle after
-the head's release) pass on every seed.
+The flit store bench's directed cases of an initialization or timeout input
+around the start of a release failed on every seed until the store took a
+waiting release off its port for the hold (Unit interfaces, Flit store). Its
+check that no release is on offer in an input cycle is still in the bench,
+but since that change it cannot be reached, so the two bins of ``offer_cg``
+are listed in ``dv/coverage_gaps``.
