@@ -4,9 +4,11 @@
 // NAKs, the replay timer and path down into one update per cycle.
 // Records are checked against PSN_LOW and registered in the first stage,
 // placed on the window slots in the second and applied in the third,
-// together with the timer and the delayed path down. Closures of local data entries leave as
-// per-entry, per-generation hit vectors, and closures of other paths' entries
-// stay in their slots until their ACK or mark event has gone out.
+// together with the timer and the delayed path down. Every compare against
+// PSN_LOW is made a stage early and registered as a slot vector or flag.
+// Closures of local data entries leave as per-entry, per-generation hit
+// vectors, and closures of other paths' entries stay in their slots until
+// their ACK or mark event has gone out.
 module tro_rb_window #(
     parameter ENTRIES = `TRO_REPLAY_ENTRIES,
     parameter ENTRY_W = `TRO_REPLAY_ID_W
@@ -114,14 +116,16 @@ module tro_rb_window #(
   assign sent_take = s_sent_valid && !restart && !restart_d1_reg && !restart_d2_reg && !path_down &&
       !down_d2_reg;
 
-  // Stage 1: each record checked against PSN_LOW and registered as it is,
-  // with its masked map and the slot of its base. Nothing wide follows the
-  // record ports, which arrive late.
+  // Stage 1: each record checked against PSN_LOW and registered with its
+  // masked map and the slot of its base. The slots from PSN_LOW up to the
+  // base go into the map as its top bits, which the rotate by the base in
+  // stage 2 carries to the slots below the base. A base at PSN_LOW with a
+  // full window sets every bit.
   reg [PATHS-1:0] rec_take;
   reg [PATHS-1:0] rec_nak;
-  reg [PATHS-1:0] rec_full;
   reg [PATHS*SLOTS-1:0] rec_map;
   reg [PATHS*SLOT_W-1:0] rec_slot;
+  reg [SLOTS-1:0] below_base;
   reg [PSN_W-1:0] record_base;
   reg [PSN_W-1:0] base_offset;
   reg [REC_W-1:0] record;
@@ -129,9 +133,9 @@ module tro_rb_window #(
   always @* begin
     rec_take = {PATHS{1'b0}};
     rec_nak = {PATHS{1'b0}};
-    rec_full = {PATHS{1'b0}};
     rec_map = {(PATHS * SLOTS) {1'b0}};
     rec_slot = {(PATHS * SLOT_W) {1'b0}};
+    below_base = {SLOTS{1'b0}};
     record_base = {PSN_W{1'b0}};
     base_offset = {PSN_W{1'b0}};
     record = {REC_W{1'b0}};
@@ -144,20 +148,33 @@ module tro_rb_window #(
       rec_take[i] = s_ack_valid[i] && !restart_d1_reg && (record[`TRO_REC_EPOCH] == tx_epoch) &&
           (base_offset <= next_offset);
       rec_nak[i] = record[`TRO_REC_NAK] && (base_offset < next_offset);
-      rec_full[i] = base_offset[SLOT_W];
-      rec_map[i*SLOTS+:SLOTS] = record[`TRO_REC_MAP] & record[`TRO_REC_MASK];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        below_base[s] = (base_offset[SLOT_W-1:0] > ~s[SLOT_W-1:0]) || (base_offset == SLOTS);
+      end
+      rec_map[i*SLOTS+:SLOTS] = (record[`TRO_REC_MAP] & record[`TRO_REC_MASK]) | below_base;
       rec_slot[i*SLOT_W+:SLOT_W] = record_base[SLOT_W-1:0];
+    end
+  end
+
+  // Slots at and above PSN_LOW, and the slots sent and not yet closed
+  wire [SLOT_W-1:0] low_slot = psn_low_reg[SLOT_W-1:0];
+  reg  [ SLOTS-1:0] low_above;
+  reg  [ SLOTS-1:0] sent_mask;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      low_above[s] = (s[SLOT_W-1:0] >= low_slot);
+      sent_mask[s] = ((s[SLOT_W-1:0] - low_slot) < next_offset[SLOT_W-1:0]) || next_offset[SLOT_W];
     end
   end
 
   reg                    s1_valid_reg;
   reg [       PATHS-1:0] s1_take_reg;
   reg [       PATHS-1:0] s1_nak_reg;
-  reg [       PATHS-1:0] s1_full_reg;
   reg [ PATHS*SLOTS-1:0] s1_map_reg;
   reg [PATHS*SLOT_W-1:0] s1_base_reg;
-  reg [       PSN_W-1:0] s1_low_reg;
-  reg [       PSN_W-1:0] s1_next_offset_reg;
+  reg [       SLOTS-1:0] s1_sent_reg;
+  reg [       SLOTS-1:0] s1_lap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,52 +187,31 @@ module tro_rb_window #(
   end
 
   always @(posedge clk) begin
-    s1_map_reg <= rec_map;
+    s1_map_reg  <= rec_map;
     s1_base_reg <= rec_slot;
-    s1_nak_reg <= rec_nak;
-    s1_full_reg <= rec_full;
-    s1_low_reg <= psn_low_reg;
-    s1_next_offset_reg <= next_offset;
+    s1_nak_reg  <= rec_nak;
+    s1_sent_reg <= sent_mask;
+    s1_lap_reg  <= psn_low_reg[PSN_W-1] ? low_above : ~low_above;
   end
 
   // Stage 2: records placed on the window slots. The map is rotated by the
-  // record's own base, and the slots below the base are the range that
-  // starts at PSN_LOW. Map bits carried past the window wrap into that
-  // range, which the base closes anyway.
-  wire [SLOT_W-1:0] s1_low_slot = s1_low_reg[SLOT_W-1:0];
-  reg  [ SLOTS-1:0] sent_mask;
-  reg  [ SLOTS-1:0] low_above;
-  reg  [ SLOTS-1:0] rel_ack;
-  reg  [ SLOTS-1:0] rel_nak;
-  reg  [SLOT_W-1:0] base_slot;
-  reg  [ SLOTS-1:0] base_below;
-  reg  [ SLOTS-1:0] map_carried;
+  // record's own base. Map bits carried past the window wrap into the range
+  // below the base, which the base closes anyway.
+  reg [ SLOTS-1:0] rel_ack;
+  reg [ SLOTS-1:0] rel_nak;
+  reg [SLOT_W-1:0] base_slot;
+  reg [ SLOTS-1:0] map_carried;
 
   always @* begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      low_above[s] = (s[SLOT_W-1:0] >= s1_low_slot);
-      sent_mask[s] = ((s[SLOT_W-1:0] - s1_low_slot) < s1_next_offset_reg[SLOT_W-1:0]) ||
-          s1_next_offset_reg[SLOT_W];
-    end
     rel_ack = {SLOTS{1'b0}};
     rel_nak = {SLOTS{1'b0}};
     base_slot = {SLOT_W{1'b0}};
-    base_below = {SLOTS{1'b0}};
     map_carried = {SLOTS{1'b0}};
     for (i = 0; i < PATHS; i = i + 1) begin
-      base_slot = s1_base_reg[i*SLOT_W+:SLOT_W];
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (base_slot == s1_low_slot) begin
-          base_below[s] = s1_full_reg[i];
-        end else if (base_slot > s1_low_slot) begin
-          base_below[s] = low_above[s] && (s[SLOT_W-1:0] < base_slot);
-        end else begin
-          base_below[s] = low_above[s] || (s[SLOT_W-1:0] < base_slot);
-        end
-      end
+      base_slot   = s1_base_reg[i*SLOT_W+:SLOT_W];
       map_carried = rotate_up(s1_map_reg[i*SLOTS+:SLOTS], base_slot);
       if (s1_take_reg[i]) begin
-        rel_ack = rel_ack | ((base_below | map_carried) & sent_mask);
+        rel_ack = rel_ack | (map_carried & s1_sent_reg);
         if (s1_nak_reg[i]) begin
           rel_nak[base_slot] = 1'b1;
         end
@@ -226,7 +222,7 @@ module tro_rb_window #(
   reg             s2_valid_reg;
   reg [SLOTS-1:0] s2_ack_reg;
   reg [SLOTS-1:0] s2_nak_reg;
-  reg [PSN_W-1:0] s2_low_reg;
+  reg [SLOTS-1:0] s2_lap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -239,14 +235,13 @@ module tro_rb_window #(
   always @(posedge clk) begin
     s2_ack_reg <= rel_ack;
     s2_nak_reg <= rel_nak;
-    s2_low_reg <= s1_low_reg;
+    s2_lap_reg <= s1_lap_reg;
   end
 
   // Stage 3: merged update
   wire             any_open;
   wire             expire;
   wire             close_all;
-  reg  [SLOTS-1:0] record_lap;
   reg  [SLOTS-1:0] slot_match;
   reg  [SLOTS-1:0] close_ack;
   reg  [SLOTS-1:0] close_nak;
@@ -259,8 +254,7 @@ module tro_rb_window #(
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      record_lap[s] = s2_low_reg[PSN_W-1] ^ (s < s2_low_reg[SLOT_W-1:0]);
-      slot_match[s] = s2_valid_reg && open_reg[s] && (lap_reg[s] == record_lap[s]);
+      slot_match[s] = s2_valid_reg && open_reg[s] && (lap_reg[s] == s2_lap_reg[s]);
       slot_local[s] = (slot_ref_reg[s][`TRO_REF_PATH] == path_id);
     end
     close_ack  = s2_ack_reg & slot_match;
@@ -391,15 +385,14 @@ module tro_rb_window #(
   // Oldest open entry, one cycle behind the open bits. We search the slots
   // from PSN_LOW upward and, when none is open there, the wrapped slots
   // below it, so no rotate or add sits on the feedback into PSN_LOW.
-  wire [SLOT_W-1:0] low_slot = psn_low_reg[SLOT_W-1:0];
-  reg  [ SLOTS-1:0] open_upper;
-  reg  [SLOT_W-1:0] upper_first;
-  reg  [SLOT_W-1:0] wrapped_first;
-  reg  [ PSN_W-1:0] oldest_psn;
+  reg [ SLOTS-1:0] open_upper;
+  reg [SLOT_W-1:0] upper_first;
+  reg [SLOT_W-1:0] wrapped_first;
+  reg [ PSN_W-1:0] oldest_psn;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      open_upper[s] = open_reg[s] && (s[SLOT_W-1:0] >= low_slot);
+      open_upper[s] = open_reg[s] && low_above[s];
     end
     upper_first   = {SLOT_W{1'b0}};
     wrapped_first = {SLOT_W{1'b0}};
