@@ -11,7 +11,13 @@ module tro_rx_adapter_chk (
     input logic [     `TRO_LANES-1:0] lane_lock,
     input logic                       lock,
     input logic                       lock_lost,
-    input logic                       deskew_error
+    input logic                       deskew_error,
+
+    // Registered marker compare
+    input logic [`TRO_AM_COUNT_W:0] word_count,
+    input logic [`TRO_AM_COUNT_W:0] ref_phase,
+    input logic                     at_ref_marker,
+    input logic                     path_locked
 );
 
   // Properties guard on sampled reset and restart rather than disable iff,
@@ -66,17 +72,32 @@ module tro_rx_adapter_chk (
   a_deskew_error_unlocked :
   assert property (@(posedge clk) active && deskew_error |-> !lock);
 
+  // The marker flag stands for the counter compare while the path is locked
+  a_ref_marker_flag :
+  assert property (@(posedge clk) active && path_locked |-> at_ref_marker == (word_count == ref_phase))
+  else
+    $error(
+        "tro_rx_adapter: marker flag %0d, word %0d, marker phase %0d",
+        at_ref_marker,
+        word_count,
+        ref_phase
+    );
+
 endmodule
 
 bind tro_rx_adapter tro_rx_adapter_chk u_tro_rx_adapter_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .restart     (restart),
-    .m_blk_valid (m_blk_valid),
-    .m_blk_beat  (m_blk_beat),
-    .m_blk_abort (m_blk_abort),
-    .lane_lock   (lane_lock),
-    .lock        (lock),
-    .lock_lost   (lock_lost),
-    .deskew_error(deskew_error)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .restart      (restart),
+    .m_blk_valid  (m_blk_valid),
+    .m_blk_beat   (m_blk_beat),
+    .m_blk_abort  (m_blk_abort),
+    .lane_lock    (lane_lock),
+    .lock         (lock),
+    .lock_lost    (lock_lost),
+    .deskew_error (deskew_error),
+    .word_count   (word_count_reg),
+    .ref_phase    (ref_phase_reg),
+    .at_ref_marker(at_ref_marker_reg),
+    .path_locked  (path_locked_reg)
 );

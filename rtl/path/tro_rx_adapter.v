@@ -6,7 +6,8 @@
 // markers fall within 16 beats, each lane is read back at its offset from the
 // latest lane, so a deskewed beat leaves three cycles after its last lane
 // word arrived. Block beats are numbered from the first data word after the
-// latest lane's marker.
+// latest lane's marker. Every compare of the word counter is made a cycle
+// early on its next value and registered.
 module tro_rx_adapter (
     input wire clk,
     input wire rst_n,
@@ -76,25 +77,37 @@ module tro_rx_adapter (
     end
   end
 
-  // Second stage
+  // Second stage. The next count also holds the clear, because the marker
+  // phase compares are made on it a cycle ahead.
   reg               s2_valid_reg;
   reg [COUNT_W-1:0] word_count_reg;
+  reg [COUNT_W-1:0] word_count_next;
+
+  always @* begin
+    word_count_next = word_count_reg;
+    if (!run) begin
+      word_count_next = {COUNT_W{1'b0}};
+    end else if (s2_valid_reg) begin
+      word_count_next = (word_count_reg == PERIOD_LAST) ? {COUNT_W{1'b0}} : word_count_reg + 1'b1;
+    end
+  end
+
+  wire word_count_same = (word_count_next == word_count_reg);
 
   always @(posedge clk) begin
     if (!run) begin
       s2_valid_reg   <= 1'b0;
       word_count_reg <= {COUNT_W{1'b0}};
     end else begin
-      s2_valid_reg <= rx_valid_reg;
-      if (s2_valid_reg) begin
-        word_count_reg <= (word_count_reg == PERIOD_LAST) ? {COUNT_W{1'b0}} : word_count_reg + 1'b1;
-      end
+      s2_valid_reg   <= rx_valid_reg;
+      word_count_reg <= word_count_next;
     end
   end
 
   // Path lock and deskew window
   reg                     path_locked_reg;
   reg  [     COUNT_W-1:0] ref_phase_reg;
+  reg                     at_ref_marker_reg;
   reg  [LANES*SKEW_W-1:0] skew_reg;
   reg                     window_open_reg;
   reg  [      SKEW_W-1:0] window_count_reg;
@@ -144,16 +157,18 @@ module tro_rx_adapter (
       tro_rx_lane_lock #(
           .PATTERN(PATTERNS[lane*LANE_W+:LANE_W])
       ) u_lock (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .restart     (restart),
-          .search      (search),
-          .s1_word     (rx_data_reg[lane*LANE_W+:LANE_W]),
-          .s2_valid    (s2_valid_reg),
-          .word_count  (word_count_reg),
-          .locked      (lane_locked[lane]),
-          .marker_event(marker_event[lane]),
-          .lock_drop   (lock_drop[lane])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .restart        (restart),
+          .search         (search),
+          .s1_word        (rx_data_reg[lane*LANE_W+:LANE_W]),
+          .s2_valid       (s2_valid_reg),
+          .word_count     (word_count_reg),
+          .word_count_next(word_count_next),
+          .word_count_same(word_count_same),
+          .locked         (lane_locked[lane]),
+          .marker_event   (marker_event[lane]),
+          .lock_drop      (lock_drop[lane])
       );
     end
   endgenerate
@@ -175,7 +190,7 @@ module tro_rx_adapter (
   assign search = spread_error;
 
   // Delivery
-  wire at_ref_marker = word_count_reg == ref_phase_reg;
+  wire at_ref_marker = at_ref_marker_reg;
   wire lock_fall = s2_valid_reg && path_locked_reg && |lock_drop;
   wire deliver = s2_valid_reg && path_locked_reg && !lock_fall && !at_ref_marker;
   wire last_beat = beat_count_reg == LAST_BEAT[BEAT_W-1:0];
@@ -233,8 +248,11 @@ module tro_rx_adapter (
     end
 
     if (window_complete) begin
-      skew_reg      <= read_offset;
-      ref_phase_reg <= word_count_reg;
+      skew_reg          <= read_offset;
+      ref_phase_reg     <= word_count_reg;
+      at_ref_marker_reg <= word_count_same;
+    end else begin
+      at_ref_marker_reg <= (word_count_next == ref_phase_reg);
     end
   end
 

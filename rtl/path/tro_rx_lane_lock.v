@@ -4,7 +4,8 @@
 // the lane's marker pattern over two stages (clamped population counts of each
 // half, then their sum), and the lock state machine runs on the second stage. A match
 // opens a candidate phase of the shared word counter, and a second match at
-// the same phase one marker period later locks the lane.
+// the same phase one marker period later locks the lane. The phase compares
+// are made a cycle early against the counter's next value and registered.
 module tro_rx_lane_lock #(
     parameter [`TRO_LANE_W-1:0] PATTERN = `TRO_AM_LANE0
 ) (
@@ -16,9 +17,12 @@ module tro_rx_lane_lock #(
     // Lane word in the input register
     input wire [`TRO_LANE_W-1:0] s1_word,
 
-    // Second stage, word position in the marker period
+    // Second stage, word position in the marker period, its value in the
+    // next cycle, and whether the two are equal
     input wire                     s2_valid,
     input wire [`TRO_AM_COUNT_W:0] word_count,
+    input wire [`TRO_AM_COUNT_W:0] word_count_next,
+    input wire                     word_count_same,
 
     output wire locked,
     output wire marker_event,
@@ -99,8 +103,12 @@ module tro_rx_lane_lock #(
   reg [CANDIDATES-1:0] candidate_valid_reg;
   reg [CANDIDATES*PHASE_W-1:0] candidate_phase_reg;
 
-  wire at_phase = word_count == phase_reg;
-  wire expected = s2_valid && locked_reg && at_phase;
+  // Phase compares, registered. Each flag equals word_count against its
+  // phase in every cycle, as both are compared at their next values.
+  reg at_phase_reg;
+  reg [CANDIDATES-1:0] candidate_at_reg;
+
+  wire expected = s2_valid && locked_reg && at_phase_reg;
   wire miss_limit = miss_reg == LAST_MISS[MISS_W-1:0];
 
   reg [CANDIDATES-1:0] candidate_hit;
@@ -110,8 +118,7 @@ module tro_rx_lane_lock #(
   integer slot;
   always @(*) begin
     for (slot = 0; slot < CANDIDATES; slot = slot + 1) begin
-      candidate_hit[slot] = candidate_valid_reg[slot] &&
-          (word_count == candidate_phase_reg[slot*PHASE_W+:PHASE_W]);
+      candidate_hit[slot] = candidate_valid_reg[slot] && candidate_at_reg[slot];
     end
     candidate_kept = candidate_valid_reg & ~candidate_hit;
 
@@ -156,14 +163,20 @@ module tro_rx_lane_lock #(
     end
   end
 
-  // Phases need no reset, their valid bits guard them
+  // Phases and their compare flags need no reset, the valid bits guard them
   always @(posedge clk) begin
     if (acquire) begin
       phase_reg <= word_count;
+      at_phase_reg <= word_count_same;
+    end else begin
+      at_phase_reg <= (word_count_next == phase_reg);
     end
     for (slot = 0; slot < CANDIDATES; slot = slot + 1) begin
       if (record && candidate_store[slot]) begin
         candidate_phase_reg[slot*PHASE_W+:PHASE_W] <= word_count;
+        candidate_at_reg[slot] <= word_count_same;
+      end else begin
+        candidate_at_reg[slot] <= (word_count_next == candidate_phase_reg[slot*PHASE_W+:PHASE_W]);
       end
     end
   end

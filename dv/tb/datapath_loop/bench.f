@@ -10,6 +10,7 @@ dv/macros/fakeregfile_128x64.v
 dv/checkers/tro_hard_decoder_chk.sv
 dv/checkers/tro_pc_encoder_chk.sv
 dv/checkers/tro_rx_adapter_chk.sv
+dv/checkers/tro_rx_lane_lock_chk.sv
 dv/checkers/tro_ram_sp_chk.sv
 dv/checkers/tro_ram_1r1w_chk.sv
 dv/bfm/tro_frame_source_bfm.sv

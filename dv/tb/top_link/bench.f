@@ -16,6 +16,7 @@ dv/checkers/tro_hard_decoder_chk.sv
 dv/checkers/tro_pc_encoder_chk.sv
 dv/checkers/tro_rr_arbiter_chk.sv
 dv/checkers/tro_rx_adapter_chk.sv
+dv/checkers/tro_rx_lane_lock_chk.sv
 dv/checkers/tro_esc_queue_chk.sv
 dv/checkers/tro_flit_store_chk.sv
 dv/checkers/tro_link_rx_chk.sv
