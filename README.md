@@ -59,7 +59,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
-| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, and the whole table has not run since | `make mutants` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, M03 left it when the adapter's word counter moved into a next-value block and M35 was drawn in its place, and the whole table has not run since | `make mutants` |
 | Line and branch coverage | 90% each | not yet measured over the whole suite since the merged changes (see Known issues) | `make coverage` |
 
 ### Timing at 533 MHz
@@ -69,12 +69,12 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
 | Whole block, full size (previous tree) | 3,221,818 (606,642 registers) | 432 | 839,376 | -133 ps (replay buffer `next_psn` through the multipath scheduler's room to the switch scheduler's counts, now registered) | -275 ps (register read data multiplexer, now behind a wait state) |
-| Receive adapter | 20,495 | 32 | 11,965 | 129 ps | 72 ps |
+| Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
 | Link receive (changed) | 40,510 | 0 | 6,002 | 0 ps | 80 ps |
 | Link transmit (changed) | 62,095 | 0 | 8,931 | 5 ps | 166 ps |
-| Replay buffer (changed) | 34,314 | 2 | 9,880 | 12 ps | 19 ps |
+| Replay buffer (changed) | 33,217 | 2 | 9,783 | 0 ps | 11 ps |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
