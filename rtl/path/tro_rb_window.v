@@ -5,7 +5,7 @@
 // Records are checked against PSN_LOW and registered in the first stage,
 // placed on the window slots in the second and applied in the third,
 // together with the timer and the delayed path down. Every compare against
-// PSN_LOW is made a stage early and registered as a slot vector or flag.
+// PSN_LOW is made in the first stage and registered as a slot vector.
 // Closures of local data entries leave as per-entry, per-generation hit
 // vectors, and closures of other paths' entries stay in their slots until
 // their ACK or mark event has gone out.
