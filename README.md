@@ -59,7 +59,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
-| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, M03 left it when the adapter's word counter moved into a next-value block and M35 was drawn in its place, and the whole table has not run since | `make mutants` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, M03 left it when the adapter's word counter moved into a next-value block and M35 was drawn in its place. The whole table has not run since. The rows of the receive adapter and the replay buffer were run alone (`scripts/mutants_run --units`): M04, M14, M15 and M33 are killed, and M35 survives `datapath_loop` and is waived as equivalent by reasoning, not by proof | `make mutants` |
 | Line and branch coverage | 90% each | not yet measured over the whole suite since the merged changes (see Known issues) | `make coverage` |
 
 ### Timing at 533 MHz
