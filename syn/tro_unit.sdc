@@ -35,6 +35,15 @@ set_input_delay -min $input_min -clock port_clk $data_inputs
 set_output_delay -max $output_max -clock port_clk [all_outputs]
 set_output_delay -min $output_min -clock port_clk [all_outputs]
 
+# Gated clock outputs
+# A gated clock leaves the unit as the clock of its user's registers, where
+# its hold is checked against that tree. As a data output here it would have
+# to stay past the port clock's edge, which a clock never does, so we take it
+# out of hold timing and keep its setup check.
+if {[llength [get_ports -quiet gclk]] > 0} {
+  set_false_path -hold -to [get_ports gclk]
+}
+
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
