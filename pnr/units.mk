@@ -29,16 +29,26 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 
 # A lower utilization where a macro would not fit the square core of the
 # default, which sizes the core by cell and macro area alone, or where the
-# wires between the ports and wide macros crowd the default core. The 1R1W
-# register file has its 212 pins on one edge at 0.144 um pitch on M4. With a
-# halo of 2 um at 30% the deskew RAM ended routing with 1,823 violations,
-# nearly all on M4 at those edges. A halo of 8 um at 20% left 799, all at the
-# pin edges of the two macros that the macro placer turned by 180 degrees,
-# so the wider halo stays but does not close it.
+# wires between the ports and wide macros crowd the default core.
+#
+# The RAM macros have all their pins on the left edge, on M4. The RAM units
+# place them in columns at the right edge of the core, unturned and with the
+# pins clear of the M3 and M5 tracks (macro_columns.tcl), and keep their own
+# pins off the right edge behind the macros. The macro placer had turned two
+# of the deskew RAM's register files by 180 degrees, which put their pins half
+# a track off M4, and routing ended with 799 violations at those edges. The
+# users of the 1R1W register file, whose 212 pins sit at 0.144 um pitch, keep
+# a halo of 8 um.
+#
+# Nearly every port path of the RAM units needs hold buffers, more than the
+# flow's hold repair adds before it stops, so these units repair hold once
+# more after the clock tree (hold_repair.tcl).
+PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
+PNR_HOLD_REPAIR := POST_CTS_TCL=$(CURDIR)/pnr/hold_repair.tcl
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
-PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25
-PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8"
+PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=25 "MACRO_PLACE_HALO=8 8"
 
 # Units with more port bits than the default core's edges hold: pins on every
