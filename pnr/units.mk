@@ -49,11 +49,11 @@ PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
 PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=25 "MACRO_PLACE_HALO=8 8"
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 
 # Units with more port bits than the default core's edges hold: pins on every
 # track of the pin layers, and a core sized for the pins (14,195 port bits of
 # the path manager, 18,596 of the escalation queue)
 PNR_PINS_EVERY_TRACK := "PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_OPTIONS_tro_path_manager := CORE_UTILIZATION=8 $(PNR_PINS_EVERY_TRACK)
-PNR_FLOW_OPTIONS_tro_esc_queue := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK)
+PNR_FLOW_OPTIONS_tro_esc_queue := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK) $(PNR_HOLD_REPAIR)

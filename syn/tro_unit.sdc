@@ -17,8 +17,10 @@ if {[llength [get_ports -quiet $clock_port]] > 0} {
 }
 
 # The ideal clock of synthesis has no skew, so we keep some room for the tree
-set_clock_uncertainty -setup 40 [all_clocks]
-set_clock_uncertainty -hold 20 [all_clocks]
+set setup_uncertainty 40
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # Port budget
 # A neighbouring unit launches from its own register and may add logic, so
@@ -43,6 +45,17 @@ set_output_delay -min $output_min -clock port_clk [all_outputs]
 if {[llength [get_ports -quiet gclk]] > 0} {
   set_false_path -hold -to [get_ports gclk]
 }
+
+# Paths from an input straight to an output
+# Both ends of such a path are registers of neighbours. Once the port clock
+# follows the tree, its latency runs from the earliest arrival at the fast
+# corner to the latest at the slow one, so its hold check would ask these
+# paths to cover a skew that no single corner has. They get a minimum delay
+# of their own instead: the hold uncertainty and a skew of up to 5% of the
+# period between the two neighbours' registers, at each corner. Their setup
+# stays on the port clock.
+set feedthrough_min [expr {0.05 * $clock_period + $hold_uncertainty}]
+set_min_delay -ignore_clock_latency -from $data_inputs -to [all_outputs] $feedthrough_min
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
