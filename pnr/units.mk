@@ -42,14 +42,16 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 #
 # Nearly every port path of the RAM units needs hold buffers, more than the
 # flow's hold repair adds before it stops, so these units repair hold once
-# more after the clock tree (hold_repair.tcl).
+# more after the clock tree (hold_repair.tcl). The receive adapter aims hold
+# repair 25 ps past zero, because with 10 ps a path from a register to an
+# output ended 0.6 ps short on the extracted wires.
 PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
 PNR_HOLD_REPAIR := POST_CTS_TCL=$(CURDIR)/pnr/hold_repair.tcl
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
 PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=25
 
 # Units with more port bits than the default core's edges hold: pins on every
 # track of the pin layers, and a core sized for the pins (14,195 port bits of
