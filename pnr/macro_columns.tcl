@@ -1,11 +1,11 @@
 # Macros in columns at the right edge of the core, unturned
 #
-# The 1R1W register file has all its pins on its left edge, on M4 at three
-# times the track pitch. They fall on the M4 tracks only in the macro's own
-# orientation, or mirrored left to right, and half a track off when it is
-# turned by 180 degrees or flipped top to bottom, which the router cannot
-# reach cleanly. So we place every macro ourselves in its own orientation
-# (R0), pins towards the cells, before the macro placer runs.
+# Every RAM macro, the 1R1W register file among them, has all its pins on its
+# left edge, on M4 at three times the track pitch. They fall on the M4 tracks
+# only in the macro's own orientation, or mirrored left to right, and half a
+# track off when it is turned by 180 degrees or flipped top to bottom, which
+# the router cannot reach cleanly. So we place every macro ourselves in its
+# own orientation (R0), pins towards the cells, before the macro placer runs.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
