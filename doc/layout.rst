@@ -290,6 +290,16 @@ before were not run again with the settings below.
      - equivalent
      - 19.9
      - pass
+   * - ``tro_flit_store`` (reduced)
+     - 45,657
+     - 24
+     - 42,833, 42%
+     - 137.9, 553.5
+     - 51.9, 12.0
+     - 0
+     - equivalent
+     - 19.4
+     - pass
    * - ``tro_soft_rx``
      - 41,282
      - 0
@@ -301,11 +311,14 @@ before were not run again with the settings below.
      - 34.5
      - fail, known
 
-The clock gate, the two RAM units and the first receive adapter run were made
-before paths from an input straight to an output had their own minimum delay.
-The input-to-output minimum delay changes nothing for them: the RAM units
-have no such path, and the clock gate's only one ends at ``gclk``, which has
-no hold check.
+The clock gate and the two RAM units were laid out before paths from an input
+straight to an output had their own minimum delay. That delay changes nothing
+for them: the RAM units have no such path, and the clock gate's only one ends
+at ``gclk``, which has no hold check.
+
+The flit store keeps the flow's own macro placement, which turned two of its
+24 macros by 180 degrees and flipped three top to bottom, and still routed
+without a violation.
 
 The earlier attempts with these settings were as follows. With its macros on the
 0.432 um grid the deskew RAM ended routing with 3,211 violations, and with the
