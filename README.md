@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 61 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, four-path bundles at full load) and a mixed random test. Every bench starts its flops and RAMs from a random state. Two of the closure tests fail and are listed with their causes under Known issues. The throughput target is met over the bench's 10,000-cycle window; the 100,000-cycle figure and full-size timing are still open (see below).
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 64 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load) and eight seeds of a mixed random test. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing misses 533 MHz in the timing report, and the flit store hands the switch a release across a bundle initialization; both are listed under Known issues with the other open cases.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -46,7 +46,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
-| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.14% over the 10,000-cycle bench window (7,663 flits of a capacity of 7,808, none lost); not yet measured over 100,000 cycles since link transmit reads ahead and credits follow demand (96.75% before) | `make test` (`top_link` seed 12); `make throughput` |
+| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
 | Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (limit 89) | `make test` (`top_link` seed 98) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
@@ -64,27 +64,43 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was last synthesized at full size on the tree before this round's timing changes (`make synth`, unit `tro_top`); its run on the current tree was stopped after 86 minutes, still in synthesis, so its row is the older one. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change, before the changes were merged (the flit store's on the merged tree); the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size (`make synth`, unit `tro_top`, 72 minutes of wall clock and 7.2 GB) on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window. Its estimate passes, and every endpoint of its timing report that misses lies in two groups of the path slices, both restructured since: the replay buffer window's compares of `PSN_LOW` into the ACK stage, and the receive adapter's word counter into its window count. Alone, those two units now meet the clock; the whole block has not been synthesized again. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size (previous tree) | 3,221,818 (606,642 registers) | 432 | 839,376 | -133 ps (replay buffer `next_psn` through the multipath scheduler's room to the switch scheduler's counts, now registered) | -275 ps (register read data multiplexer, now behind a wait state) |
+| Whole block, full size (tree before the last changes) | 3,341,431 (636,538 registers) | 432 | 858,411 | 80 ps | -205.3 ps, TNS -11,807.5 ps (replay buffer window `s1_low_reg` to `s2_ack_reg`; the receive adapter's `word_count_reg` to `window_count_reg` at -182 ps) |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
-| Link receive (changed) | 40,510 | 0 | 6,002 | 0 ps | 80 ps |
-| Link transmit (changed) | 62,095 | 0 | 8,931 | 5 ps | 166 ps |
+| Link receive (changed) | 40,565 | 0 | 6,010 | 29 ps | 90 ps |
+| Link transmit (changed) | 61,965 | 0 | 8,929 | 8 ps | 110 ps |
 | Replay buffer (changed) | 33,217 | 2 | 9,783 | 0 ps | 11 ps |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
-| Flit store (changed, merged tree) | 220,463 | 24 | 96,705 | 8 ps | -148 ps (shared credit grant into the outstanding counts) |
+| Flit store (changed) | 219,478 | 24 | 96,272 | 22 ps | 13.5 ps |
 | Switch scheduler (changed) | 78,396 | 0 | 10,451 | 16 ps | 57 ps |
 | Multipath scheduler (changed) | 6,344 | 0 | 813 | 15 ps | 5 ps |
-| Path manager (changed) | 26,949 | 0 | 3,219 | 6 ps | 10 ps |
+| Path manager (changed) | 26,740 | 0 | 3,213 | 12 ps | 15 ps |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
+
+### Layout
+
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's and the flit store's rows are of their older RTL). Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
+
+| Unit | Size | Cells | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| Clock gate | whole | 8 | 0 | 2, 5% | 190.6, 272.8 | 60.1, 41.3 | 0 | equivalent | pass |
+| Soft hold RAM | whole | 7,952 | 8 | 13,208, 27% | 751.9, 864.0 | 3.8, 19.5 | 0 | equivalent | pass |
+| Deskew RAM | whole | 9,441 | 8 | 3,223, 25% | 367.1, 858.4 | 13.5, 16.8 | 0 | equivalent | pass |
+| Escalation queue | whole | 77,260 | 8 | 20,497, 33% | 47.8, 291.3 | 41.4, 7.4 | 0 | equivalent | pass |
+| Receive adapter | whole | 65,712 | 32 | 16,466, 27% | 76.8, 318.4 | 22.6, 2.1 | 0 | equivalent | pass |
+| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 45,657 | 24 | 42,833, 42% | 137.9, 553.5 | 51.9, 12.0 | 0 | equivalent | pass |
+| Soft flit check | whole | 41,282 | 0 | 5,646, 47% | 45.8, 348.2 | 36.3, 11.2 | 0 | undecided | fail |
+
+The common cells other than the clock gate, the product-code encoder, the replay buffer, the multipath scheduler, the path manager and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder, 79.7 ps for the replay buffer, 43.1 ps for the multipath scheduler, 76.5 ps for the path manager and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since, nor since the replay buffer and the path manager changed. The switch scheduler at `PATHS=2 BUNDLES=1 SLOTS=64` routed clean with 287.8 ps of setup and 16.2 ps of hold slack, but its proof ended undecided. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
 
 ## Building and testing
 
@@ -101,18 +117,18 @@ It prints one summary line for each of the six targets, the total and its own wa
 | `make lint` | Verilator `-Wall` and slang on every build and top, and Verible's format check of every RTL file; waivers with their reasons are in `scripts/lint_waivers.vlt` |
 | `make test` | every bench on each seed of its `seeds` file, in the simulator with assertions and in Verilator, each from a random start state of every design module and macro model it compiles; the reference model's pytest tests; and the soft pattern files of `dv/tests/cases`, made again by their generator and compared with the committed copies |
 | `make elab` | synthesis reads every unit and the whole top and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches; a bench with a `mutant_seeds` file runs only those seeds |
-| `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions` |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches, each applied to a copy of `rtl/` and run in the simulator; a bench with a `mutant_seeds` file runs only those seeds, and every bench first passes unchanged |
+| `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions`; and every bin of every bench's covergroups, each hit on some seed or listed with its reason in `dv/coverage_gaps` |
 | `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer, with the cover tasks of the first three |
 | `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 20 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
 | `make regress` | the top bench's mixed random test on the seeds of `dv/tb/top_link/regress_seeds` in both simulators (outside CI) |
-| `make throughput` | the top's throughput test over 100,000 cycles (outside CI) |
+| `make throughput` | the top's throughput test over 100,000 cycles, in the simulator or with `THROUGHPUT_SIMULATOR=verilator` in Verilator (outside CI, about 15 minutes in the simulator) |
 | `make model` | the Murphi protocol models, each to exhaustion (outside CI) |
 | `make accuracy` | the soft decoding accuracy measurement (outside CI, several minutes on eight cores) |
 | `make synth` | synthesis and timing of each unit and of the whole block at full size, at 533 MHz (outside CI) |
 | `make eq` | each synthesized unit proved equal to its RTL (outside CI) |
 | `make gls` | the datapath benches on the synthesized netlists, from X (outside CI) |
-| `make pnr` | not set up yet |
+| `make pnr` | layout of each unit of `pnr/units.mk` through the stock OpenROAD flow on ASAP7, at 533 MHz and both corners, with the routed netlist proved equal to its RTL (outside CI, see `doc/layout.rst`) |
 
 The top bench's Verilator build keeps every task of the bench out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it any more. Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
@@ -122,10 +138,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ## Known issues
 
-- Throughput over 100,000 cycles has not been measured since link transmit began reading a block ahead and shared credits began to follow demand: `make throughput` did not finish on the loaded machine. Over the bench's 10,000-cycle window the block now carries 98.14% of payload capacity (`top_link` seed 12), against 96.6% before; the last 100,000-cycle figure, 96.75%, is from before both changes. What is left in the window is mostly control fill on bundles 2 and 3, whose outputs get fewer flits from the random destinations than they can send. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% together over the window with uniform traffic. Each output is then offered exactly its capacity on average, so the random destinations leave one output saturated with a growing backlog in the switch while the other is offered less than it can send. Bundle 1's output carried 97.9% for that reason. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the flits held for it left the partners short of credits in 0.9% and 1.7% of their block times with bursty traffic (99.1% and 98.3% of the capacity into the block carried new flits), and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), all flits delivered.
-- Full-size timing is not closed. The whole block was not synthesized again: its run on the current tree was stopped after 86 minutes, still in synthesis. Alone, every changed unit passes both the estimate and the timing report except the flit store, whose timing report shows -148 ps (estimate +8 ps) from the shared credit grant into the outstanding counts. Three attempts were made on the flit store this round: the free-slot search and the discard sweep in two levels, the unused-credit count taken off the grant path, and a parallel compare of a commit against every stream's head in the reorder windows, which was tried and not kept (it took the reorder paths away but left -172 ps in the credit sums). Hold slack at the fast corner is -10 to -25 ps before the clock tree in every unit, for layout to repair.
-- `top_link` seed 81 fails: when the partner's initialization follows a soft commit by about a dozen cycles, the flit store's checker sees a read of a slot that is not in the released state. This has not been analysed; if a reader can take a slot that the initialization freed, stale data would be sent. The test also never lands the initialization in the one cycle between the soft slot grant and the commit (seed 80 does so with a bundle timeout and passes).
-- `top_link` seed 88 fails: its lane slip corrupts every block, so receive silence takes the path DOWN before the third missed marker drops the lock, and `LOCK_LOSS` stays at zero. The test must damage the markers alone to reach a lock loss.
+- Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
+- Full-size timing is not closed. The whole block's timing report misses by 205.3 ps (TNS -11,807.5 ps, `make synth`, unit `tro_top`), with its estimate 80 ps clear, on the tree before the last changes. Its failing endpoints all lie in the replay buffer window's `PSN_LOW` compares and the receive adapter's word counter compares, which pass alone with 11 ps and 72 ps in the previous RTL, so the large netlist comes out slower than the unit alone. Both were restructured and pass alone (replay buffer 0 ps estimate and 10.9 ps report, receive adapter 93 ps and 234.6 ps), but the whole block has not been synthesized again, so whether it meets the clock is not known. This is the second round of full-size timing fixes (from -275 ps before), and the miss stays listed with its best figure. Hold slack at the fast corner is -12 to -25 ps before the clock tree in every unit and -21.5 ps in the whole block, for layout to repair.
+- `top_link` seeds 88 and 105 are listed as known failures in Verilator only. Seed 88 now damages the markers alone and passes in the simulator; seed 105 failed in Verilator once, with the scoreboard reporting serial 39 of source 0 VC 1 overtaking 37 during its reset event, before the test allowed the initialization loss right after the reset. Both pass in the simulator and stay listed until a Verilator run passes.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
@@ -142,6 +157,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
-- Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them. Only the register bench's cover points and the mixed random test's are covergroups; the other units' cover points are counted and checked inside their benches.
-- Line and branch coverage over the whole suite has not been measured since `make coverage` began to merge the Verilator runs of `make test`, because no fresh-clone run of the six targets has finished. The two totals are listed in `dv/known_failures` until one has, so a figure below 90% is reported with its value rather than stopping CI. CI's wall-clock time is likewise not yet measured; the aim is half an hour on eight cores, and the top bench's Verilator build alone took about 25 minutes when it shared the machine with the other checks.
-- Layout (`make pnr`) is not set up, so no routed netlist exists to prove or time. Equivalence and netlist simulation have not been rerun on the changed units. The clock gate's equivalence proof runs with the glitch rule off.
+- Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
+- The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested.
+- The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof ties both inputs low, so only the checker in simulation covers the hold, and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
+- The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
+- Layout is partial. The soft flit check and the switch scheduler (at its reduced size) route clean and meet timing, but their proofs against the RTL end undecided, so they fail `make pnr` and are listed in `dv/known_failures`. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither were the replay buffer, the path manager, the receive adapter and the flit store since their RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
