@@ -7,7 +7,9 @@ concrete cases through it, recomputed its budgets and reported the faults
 they could show. Each fault below was fixed in the plan before any RTL was
 written. A second review of the fixed plan found six more cases (SR-1 to
 SR-6), which the interface specification settles. Cases found later, while
-the RTL was built and tested, are listed last (LF-1 on).
+the RTL was built and tested, are listed last (LF-1 on). A review of a
+later change also gives, in one row per change, the cases it worked that
+held.
 
 "Protocol model (messages)" names the two Murphi models of the messages
 between the two ends, one on loss, replay, wrap, late soft results and
@@ -281,3 +283,130 @@ Later findings
        (the bundle was not up 12,000 cycles after the partner's restart),
        and the restart exchange model, whose copy without the rule breaks
        its liveness property
+   * - LF-3
+     - The partner restarts twice while the end waits for its ``RESTART``
+       clear, and the end hears nothing of the middle exchange. With
+       240-cycle flights, ``RESTART_HOLDOFF`` at 260, ``SILENCE_LIMIT`` at
+       1,023 and a PHY power-up of 20 cycles: end A takes B's answer at
+       cycle 0 and keeps ``RESTART_ACK`` with record epoch 1 for B's request,
+       which B has not yet seen answered. B loses lock at 100, wakes at 360
+       and is powered at 380 with epoch 0. Its ``ENABLE`` is cleared and set
+       again at 384, before its first block is out. B wakes again at 645, is
+       powered at 665 with epoch 1, and its first request reaches A at 913.
+       A's last good block from B arrived at 340, so 573 cycles of silence
+       have not taken A DOWN. The request carries the epoch that A accepted,
+       so step 2 does not ask again, and A sends no ``RESTART_REQ``. B locks
+       at 1,690 at the earliest and takes A's ``RESTART_ACK`` with record
+       epoch 1 as its answer, but it never gets a request to accept. B
+       clears ``RESTART``, A finishes at about 1,950, and B stays WAKING
+       with no receive epoch. As in LF-2, A hears the new stream only if its
+       held lock lines up with it. The middle exchange must end before B
+       locks (``ENABLE`` cleared, a ``WAKE_TIMEOUT`` below the lock time, or
+       a rise timeout of the power handshake if the epoch turns before
+       power), and twice ``RESTART_HOLDOFF`` plus the power-ups must stay
+       below ``SILENCE_LIMIT``, so the defaults (1,024 and 512) cannot
+       reach it. LF-1's argument for an answer two restarts old, and the
+       restart exchange model's guard, assume that the middle exchange
+       includes a lock.
+     - Restart hang until ``DOWN_TIMEOUTS`` at the end or ``WAKE_TIMEOUT``
+       at the partner
+     - Proposed, not applied: a timing rule that ``RESTART_HOLDOFF`` is at
+       least ``SILENCE_LIMIT``, which by the same count also keeps LF-1 and
+       LF-2 out of reach. The other way is that an end keeps
+       ``RESTART_REQ`` set until it finishes, so that a partner back from
+       any number of DOWNs finds a request. Either way the model's guard
+       drops "and a lock".
+     - not covered yet: no test yet, and the restart exchange model's guard
+       leaves the case out
+   * - LF-4
+     - The rule for a missing record in "Control flits" leaves out STANDBY.
+       In a bundle with paths at positions 0 and 1 and position 1 parked at
+       both ends, the control flits on path 0 carry position 1's record.
+       Path 1 at the receiver accepted the partner's request in the
+       exchange before it parked and is not DOWN, so the interface
+       specification gives ``REC_VALID`` one with that epoch. The unit
+       interfaces drop the record when ``rx_enable`` falls with STANDBY.
+       The same text gives a path that wakes from STANDBY its old epoch
+       until it accepts again. A reference model written from the interface
+       specification disagrees with the block on every control flit while a
+       path is parked.
+     - Specification contradiction. No protocol effect, because the
+       partner's parked slice is clock-gated and ``RESTART_ACK`` stays clear
+       until the new accept.
+     - Proposed, not applied: a position whose path at the receiver is DOWN
+       or STANDBY, or has not accepted the partner's request since it last
+       left DOWN or STANDBY, has ``REC_VALID`` zero.
+     - not covered yet
+   * - LF-5
+     - Cases worked on the record rule for ``RESTART_ACK`` and the second
+       request of step 2 that held. Both ends DOWN in the same cycle: each
+       was up with ``RESTART_ACK`` clear, and ``RESTART_HOLDOFF`` exceeds the
+       flight, so no answer is on the line when either wakes. Lost answers
+       and a lost word with ``RESTART`` clear: the requester keeps asking
+       and the partner sends back to back, so a later flit serves. A flit
+       with a request of the other epoch and ``RESTART_ACK`` without its
+       record can only come from a partner that took the end's request in
+       its new exchange, so the end is still requesting and nothing
+       toggles. The second request sets ``RESTART`` again, which the
+       16-cycle word hold can delay, so up to two control flits carry
+       ``RESTART_REQ`` with ``RESTART`` clear. The restarted partner cannot
+       hear them, because it locks two markers (1,025 cycles) after its
+       power-up, while the end asks again a block and a flight after that
+       power-up and shows ``RESTART`` at most 16 cycles later, at least 760
+       cycles before the lock with 240-cycle flights. A partner that
+       restarts twice while the end hears each new request gets a second
+       request each time. An answer two restarts old that meets a partner still
+       WAKING and still requesting is harmless, because the partner's
+       receive epoch really is that epoch with base 0. A restart during a
+       bundle initialization: ``INIT_REQ`` and ``INIT_ACK`` are read
+       whatever the epoch, and the record of a WAKING path, which now
+       travels on the other paths of the bundle, carries base 0. The
+       partner's replay buffer applies it without acknowledging anything,
+       since the window is empty, and it does not end a run of timeouts.
+       The figures of the example in "Restart exchange" (1,280, 2,305,
+       2,263 and 2,065) agree.
+     - None found
+     - None needed
+     - partly: the restart exchange model has lost flits and a DOWN of
+       either end, and ``top_link`` seeds 95 to 97 run single restarts of
+       the partner. The word hold, the records on other paths and the
+       restart during initialization are not covered yet.
+   * - LF-6
+     - Cases worked on the release hold and the discard of a waiting
+       release that held, with the table's pulse two cycles after its
+       input as the gate's two flops give. An initialization of output o
+       while a release of input i waits for o with ready low: o's pulse
+       frees only released slots of o and the waiting slot is still held,
+       so the release is offered again after the hold, takes a BSN of o's
+       new numbering in the emptied queue, and its slot is freed once, by
+       its read, which returns i's credit once. A timeout of bundle b at t
+       and its initialization at t + 1 with a release from b to b waiting:
+       the hold runs from t to t + 3, the flush pulse at t + 2 leaves the
+       release, and the initialization pulse at t + 3 frees it and counts
+       it once with b's initialization discards, returning no credit since
+       b's credits are zeroed. Initializations of i and o in consecutive
+       cycles, in either order: the holds overlap, the release is
+       discarded once at i's pulse, and o's pulse finds its slot free or
+       given to a writer, never released. A handshake in the cycle before
+       an input: the gate is combinational in the input cycle, the release
+       mark is pending only in that cycle, and the table's pulse reads no
+       pending mark. For an input of o the switch drops the flit in the
+       input cycle and the table frees and counts its released slot once.
+       For an input of i the flit stays queued and is delivered with its
+       old BSN, which is right because it was released in order and
+       acknowledged before the initialization. This is the only way a flit
+       of an old input BSN is delivered after its input's initialization.
+       ``m_rel_valid`` falls without a handshake only in a cycle with some
+       bundle's pulse input, so the switch's checker can key its exception
+       on the pulse inputs. A hold lasts at most four cycles, and a bundle
+       pulses again only after the 1,024-cycle guard, a new lock or another
+       ``BUNDLE_TIMEOUT``, so the hold alone cannot keep a release waiting. A release still waits for as long as
+       the switch holds ready low, as before the change.
+     - None found
+     - None needed
+     - partly: ``release_input_cg`` of the ``flit_store`` bench crosses an
+       initialization or timeout input with the start of a release, per
+       bundle and VC. A waiting release meeting its output's pulse rather
+       than its input's, a release from b to b across a timeout and a
+       release waiting across two pulses have no bin of their own and are
+       not covered yet.
