@@ -158,7 +158,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
-- The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested.
+- The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof ties both inputs low, so only the checker in simulation covers the hold, and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
 - Layout is partial. The soft flit check and the switch scheduler (at its reduced size) route clean and meet timing, but their proofs against the RTL end undecided, so they fail `make pnr` and are listed in `dv/known_failures`. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither were the replay buffer, the path manager, the receive adapter and the flit store since their RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
