@@ -318,8 +318,8 @@ module tro_path_manager_chk #(
       // control flit of the path whose record for the path's position
       // carries the transmit epoch
       wire answer_now = ctl_valid[gp] && ctl_info_in[gp*`TRO_SLOT_W+`TRO_CTL_RESTART_ACK]
-          && ctl_rec_valid[gp*`TRO_POSITIONS+position]
-          && ack_rec[(gp*`TRO_POSITIONS+position)*`TRO_REC_W+`TRO_REC_EPOCH] == tx_epoch[gp];
+          && ctl_rec_valid[gp*`TRO_POSITIONS+int'(position)]
+          && ack_rec[(gp*`TRO_POSITIONS+int'(position))*`TRO_REC_W+`TRO_REC_EPOCH] == tx_epoch[gp];
       logic answer_prev;
       logic request_prev;
       always_ff @(posedge clk) begin
