@@ -140,7 +140,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
 - Full-size timing is not closed. The whole block's timing report misses by 205.3 ps (TNS -11,807.5 ps, `make synth`, unit `tro_top`), with its estimate 80 ps clear, on the tree before the last changes. Its failing endpoints all lie in the replay buffer window's `PSN_LOW` compares and the receive adapter's word counter compares, which pass alone with 11 ps and 72 ps in the previous RTL, so the large netlist comes out slower than the unit alone. Both were restructured and pass alone (replay buffer 0 ps estimate and 10.9 ps report, receive adapter 93 ps and 234.6 ps), but the whole block has not been synthesized again, so whether it meets the clock is not known. This is the second round of full-size timing fixes (from -275 ps before), and the miss stays listed with its best figure. Hold slack at the fast corner is -12 to -25 ps before the clock tree in every unit and -21.5 ps in the whole block, for layout to repair.
-- `top_link` seeds 88 and 105 are listed as known failures in Verilator only. Seed 88 now damages the markers alone and passes in the simulator; seed 105 failed in Verilator once, with the scoreboard reporting serial 39 of source 0 VC 1 overtaking 37 during its reset event, before the test allowed the initialization loss right after the reset. Both pass in the simulator and stay listed until a Verilator run passes.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
