@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 64 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load) and eight seeds of a mixed random test. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing misses 533 MHz in the timing report, and the flit store hands the switch a release across a bundle initialization; both are listed under Known issues with the other open cases.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 64 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load) and eight seeds of a mixed random test. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -59,8 +59,29 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
-| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 equivalent and waived (M03, M13) before this round; M10 and M16 left the table because their lines are gone and M33 and M34 were drawn in their place, M03 left it when the adapter's word counter moved into a next-value block and M35 was drawn in its place. The whole table has not run since. The rows of the receive adapter and the replay buffer were run alone (`scripts/mutants_run --units`): M04, M14, M15 and M33 are killed, and M35 survives `datapath_loop` and is waived as equivalent by reasoning, not by proof | `make mutants` |
-| Line and branch coverage | 90% each | not yet measured over the whole suite since the merged changes (see Known issues) | `make coverage` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10 and M16 left the table because their lines are gone, and M33, M34 and M35 were drawn in their place | `make mutants` |
+| Line and branch coverage | 90% each | lines 99.1% (4,277 of 4,315), branches 98.8% (1,430 of 1,448), over 118 Verilator runs of 15 benches, by unit below; 314 of 319 covergroup bins hit, the other five listed in `dv/coverage_gaps` with their reasons | `make coverage` |
+
+Coverage by unit, from the same `make coverage` run (files with no process, such as the CRC-32 cells, are not counted; see Known issues):
+
+| Unit | Lines | Branches |
+|---|---|---|
+| Common cells | 92 of 92 (100.0%) | 54 of 54 (100.0%) |
+| Receive adapter | 156 of 156 (100.0%) | 56 of 56 (100.0%) |
+| Hard decoder | 282 of 282 (100.0%) | 132 of 132 (100.0%) |
+| Product-code encoder | 52 of 52 (100.0%) | 24 of 24 (100.0%) |
+| Link receive | 334 of 334 (100.0%) | 147 of 148 (99.3%) |
+| Link transmit | 237 of 252 (94.0%) | 128 of 132 (97.0%) |
+| Replay buffer | 347 of 347 (100.0%) | 116 of 116 (100.0%) |
+| Escalation queue | 241 of 246 (98.0%) | 72 of 72 (100.0%) |
+| Soft decoder | 437 of 439 (99.5%) | 136 of 136 (100.0%) |
+| Soft flit check | 125 of 125 (100.0%) | 52 of 52 (100.0%) |
+| Flit store | 572 of 582 (98.3%) | 166 of 166 (100.0%) |
+| Switch scheduler | 278 of 278 (100.0%) | 74 of 74 (100.0%) |
+| Multipath scheduler | 277 of 279 (99.3%) | 47 of 50 (94.0%) |
+| Path manager | 480 of 484 (99.2%) | 124 of 134 (92.5%) |
+| Register block | 243 of 243 (100.0%) | 74 of 74 (100.0%) |
+| Top and path slice | 124 of 124 (100.0%) | 28 of 28 (100.0%) |
 
 ### Timing at 533 MHz
 
@@ -132,7 +153,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps every task of the bench out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it any more. Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-No fresh-clone run of all six targets has finished on the tree as committed. The last one started from a clean clone with an empty HOME, on the tree just before the last fixes, built the top bench in Verilator in about 25 minutes while the other checks ran beside it, and at the time of writing had passed lint, elab and the simulator runs except the listed cases; it also showed the link receive bench's Verilator build stopping on a false loop warning and the soft decoder bench's on a race between two hierarchical blocks, both fixed after it started (the link receive bench then built and passed seeds 1 and 2 in Verilator, and the soft decoder bench seed 1). Run beside it from the same build, the top bench passed in Verilator on every seed from 1 to 94 but the two listed (81 and 88, which fail as in the simulator) and on seeds 100 to 104 and 106; seeds 105 and 107 had not finished. The wall-clock time of a whole run is therefore not known yet. The previous whole run took 97 minutes without coverage and formal.
+The last run from a fresh clone, with an empty HOME, on eight cores and on the tree just before the last documentation and known-failure changes, passed all six targets: 684 checks passed and none failed, with the two listed `link_rx` seed 3 runs reported apart (formal 8, mutants 30, lint 115, test 350, elab 24, coverage 157). It took 54 min 39 s of wall clock, against the aim of half an hour, while a whole-block synthesis ran beside it. The top bench's Verilator build took 29.5 minutes of that (45 minutes of processor time), and the mixed random seeds in the simulator and the top mutants' seeds fill most of the rest.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -156,6 +177,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
+- CI takes 54 min 39 s from a fresh clone on eight cores, against the aim of half an hour. The top bench's Verilator build alone takes about half an hour beside the other checks, and the mixed random seeds run for up to 15 minutes each in the simulator. The limits on a run's wall clock are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- The flit store's RTL file holds about 670 lines of logic, above the house limit of about 600, and the top's about 880, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof ties both inputs low, so only the checker in simulation covers the hold, and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
