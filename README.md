@@ -85,11 +85,11 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size (`make synth`, unit `tro_top`, 72 minutes of wall clock and 7.2 GB) on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window. Its estimate passes, and every endpoint of its timing report that misses lies in two groups of the path slices, both restructured since: the replay buffer window's compares of `PSN_LOW` into the ACK stage, and the receive adapter's word counter into its window count. Alone, those two units now meet the clock; the whole block has not been synthesized again. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size twice this round (`make synth`, unit `tro_top`, about 15 minutes of processor time for synthesis and 7.9 GB at the peak). The first run, on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window, missed by 205.3 ps in the timing report, every failing endpoint in the replay buffer window's compares of `PSN_LOW` and the receive adapter's word counter. Both were restructured, and the second run, on the tree as committed but for documentation and the known-failure list, misses by 52.9 ps. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size (tree before the last changes) | 3,341,431 (636,538 registers) | 432 | 858,411 | 80 ps | -205.3 ps, TNS -11,807.5 ps (replay buffer window `s1_low_reg` to `s2_ack_reg`; the receive adapter's `word_count_reg` to `window_count_reg` at -182 ps) |
+| Whole block, full size | 3,346,707 | 432 | 858,031 | 51 ps | -52.9 ps, TNS -7,921.9 ps (the soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word, the switch scheduler's counts); -205.3 ps before the last changes |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
@@ -160,7 +160,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
-- Full-size timing is not closed. The whole block's timing report misses by 205.3 ps (TNS -11,807.5 ps, `make synth`, unit `tro_top`), with its estimate 80 ps clear, on the tree before the last changes. Its failing endpoints all lie in the replay buffer window's `PSN_LOW` compares and the receive adapter's word counter compares, which pass alone with 11 ps and 72 ps in the previous RTL, so the large netlist comes out slower than the unit alone. Both were restructured and pass alone (replay buffer 0 ps estimate and 10.9 ps report, receive adapter 93 ps and 234.6 ps), but the whole block has not been synthesized again, so whether it meets the clock is not known. This is the second round of full-size timing fixes (from -275 ps before), and the miss stays listed with its best figure. Hold slack at the fast corner is -12 to -25 ps before the clock tree in every unit and -21.5 ps in the whole block, for layout to repair.
+- Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
