@@ -85,7 +85,7 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size twice this round (`make synth`, unit `tro_top`, about 15 minutes of processor time for synthesis and 7.9 GB at the peak). The first run, on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window, missed by 205.3 ps in the timing report, every failing endpoint in the replay buffer window's compares of `PSN_LOW` and the receive adapter's word counter. Both were restructured, and the second run, on the tree as committed but for documentation and the known-failure list, misses by 52.9 ps. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size twice this round (`make synth`, unit `tro_top`, about 15 minutes of processor time for synthesis and 7.9 GB at the peak). The first run, on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window, missed by 205.3 ps in the timing report, every failing endpoint in the replay buffer window's compares of `PSN_LOW` and the receive adapter's word counter. Both were restructured, and the second run, on the RTL as committed, misses by 52.9 ps (the unit constraints have since gained the minimum delays and the hold exception of layout, which leave setup alone). The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
