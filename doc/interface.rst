@@ -820,9 +820,11 @@ zero.
      - 512 + 48
      - Transmit epoch of the sending path, equal to the header's
 
-A position whose path at the receiver has not accepted a restart request of
-the partner, or is DOWN, has ``REC_VALID`` zero and the rest of its record
-zero. From the accept on, the record carries the accepted epoch, so it also
+A position whose path at the receiver is DOWN or STANDBY, or has not
+accepted a restart request of the partner since it last left DOWN or STANDBY,
+has ``REC_VALID`` zero and the rest of its record zero. A parked path thus
+sends no record, and one that wakes sends none until it accepts the partner's
+new request. From the accept on, the record carries the accepted epoch, so it also
 tells the partner which request a ``RESTART_ACK`` answers. Bit 0 of a map is
 always zero, since the base is by definition not received.
 
