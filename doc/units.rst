@@ -220,6 +220,8 @@ Soft decoding
 
 The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC, was kept and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
 
+The soft flit check takes a decoder's beat in the cycle in which ``m_out_valid`` and ``m_out_ready`` are both high, and registers it before the CRC and the payload buffer see it. ``m_out_ready`` depends only on the decoders' valids and the check's own registers (the decoder whose frame is open, and whether a result entry is free), and no decoder output reaches the CRC or the buffer in the cycle it is taken. Once beat 0 of a decoder is taken, the check is ready for that decoder alone until its beat 7. The store request of a result, or the event of a result that is not stored, comes five cycles after its beat 7 is taken at the earliest, and later when the result waits behind the one before it.
+
 The soft flit check keeps a data flit only if the bundle of its path runs, with no initialization or timeout, from the check's slot request to the cycle in which the store takes its commit. It registers ``bundle_running``, so it sees the bundle state one cycle late, and it also watches ``bundle_init`` and ``bundle_flush`` of the bundle in every one of those cycles. The path manager's same-cycle exception for the flit that ends answering does not matter here, because a soft-decoded flit never ends answering. A data flit whose bundle is not running when it reaches the head of the check is not written to the store. A flit whose bundle stops running, or sees an initialization or timeout pulse, after its request is written and committed with ``keep`` low, so the store frees its slot and returns no credit for it. Its BSN belongs to the bundle's previous numbering, and storing it would corrupt the fresh reorder window. ``keep`` can therefore fall while the commit waits for the store, an exception to the stream rule. The store takes it in the cycle it accepts the commit, and the check shows that value in the ``m_commit_done`` cycle. Either way the check pulses ``stat_discard`` for the path with the event, and the top counts it with the initialization discards of the bundle. The event has ``TRO_SOFT_DATA`` clear, so the PSN stays open and the sender replays the flit. Link receive marks a hard-decoded flit that it holds back for the same reason. The two differ on purpose: a soft result can arrive after the partner has finished the initialization, and only a hard-decoded flit can end answering, so a soft-decoded data flit dropped while this end still answers may be a live flit that must be sent again.
 
 Write and read ports of the flit store
