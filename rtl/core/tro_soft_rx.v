@@ -45,8 +45,9 @@ module tro_soft_rx #(
 );
 
   // Flit check of the soft decoders' results. A frame is taken whole from
-  // one decoder into one of two result entries while its CRC runs, and its
-  // payload words go to the entry's buffer. Results then leave in order: a
+  // one decoder into one of two result entries. Each beat is registered
+  // first, and from there its CRC runs and its payload words go to the
+  // entry's buffer. Results then leave in order: a
   // good data flit of a running bundle asks the flit store for a slot,
   // streams its six words and commits, and every result ends with one event
   // to its path. A flit is kept only if its bundle ran, with no
@@ -120,6 +121,7 @@ module tro_soft_rx #(
 
   wire take_first = take && !in_frame_reg;
   wire take_last = take && (take_beat == LAST_BEAT);
+  wire take_write = take && in_frame_reg && (take_beat != FIRST_BEAT) && (take_beat != LAST_BEAT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -139,29 +141,52 @@ module tro_soft_rx #(
     end
   end
 
+  // Beat register. The decoder select only steers the beat into these
+  // flops, and the CRC and the buffer write start from them a cycle later.
+  // The data is loaded in every cycle, so that the select's mux ends at D
+  // with no enable on 400 flops.
+  reg beat_valid_reg;
+  reg [BEAT_W-1:0] beat_index_reg;
+  reg [FRAME_BEAT_W-1:0] beat_data_reg;
+  reg [RESULTS-1:0] beat_write_reg;
+  reg [WORD_ADDR_W-1:0] beat_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+      beat_write_reg <= {RESULTS{1'b0}};
+    end else begin
+      beat_valid_reg <= take;
+      beat_write_reg <= {in_entry_reg && take_write, !in_entry_reg && take_write};
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_index_reg <= take_beat;
+    beat_data_reg  <= take_data;
+    beat_word_reg  <= take_beat - 1'b1;
+  end
+
   // Payload words: word k is the top of frame beat k and the bottom of beat k + 1
   reg [PREV_W-1:0] prev_reg;
   reg [`TRO_BEAT_W-1:0] in_word;
 
   always @(posedge clk) begin
-    if (take) begin
-      prev_reg <= take_data[FRAME_BEAT_W-1:`TRO_HDR_W];
+    if (beat_valid_reg) begin
+      prev_reg <= beat_data_reg[FRAME_BEAT_W-1:`TRO_HDR_W];
     end
   end
 
   always @* begin
-    case (take_beat)
-      3'd1: in_word = {take_data[119:0], prev_reg[391:0]};
-      3'd2: in_word = {take_data[175:0], prev_reg[391:56]};
-      3'd3: in_word = {take_data[231:0], prev_reg[391:112]};
-      3'd4: in_word = {take_data[287:0], prev_reg[391:168]};
-      3'd5: in_word = {take_data[343:0], prev_reg[391:224]};
-      default: in_word = {take_data[399:0], prev_reg[391:280]};
+    case (beat_index_reg)
+      3'd1: in_word = {beat_data_reg[119:0], prev_reg[391:0]};
+      3'd2: in_word = {beat_data_reg[175:0], prev_reg[391:56]};
+      3'd3: in_word = {beat_data_reg[231:0], prev_reg[391:112]};
+      3'd4: in_word = {beat_data_reg[287:0], prev_reg[391:168]};
+      3'd5: in_word = {beat_data_reg[343:0], prev_reg[391:224]};
+      default: in_word = {beat_data_reg[399:0], prev_reg[391:280]};
     endcase
   end
-
-  wire in_write = take && in_frame_reg && (take_beat != FIRST_BEAT) && (take_beat != LAST_BEAT);
-  wire [WORD_ADDR_W-1:0] in_word_addr = take_beat - 1'b1;
 
   // Flit check
   wire check_done;
@@ -178,9 +203,9 @@ module tro_soft_rx #(
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (1'b0),
-      .s_valid     (take),
-      .s_beat      (take_beat),
-      .s_data      (take_data),
+      .s_valid     (beat_valid_reg),
+      .s_beat      (beat_index_reg),
+      .s_data      (beat_data_reg),
       .m_done      (check_done),
       .m_crc_ok    (check_crc_ok),
       .m_kind_ok   (check_kind_ok),
@@ -236,8 +261,8 @@ module tro_soft_rx #(
   end
 
   wire [`TRO_BEAT_W-1:0] buffer_data[0:RESULTS-1];
-  wire read_issue;
-  wire [WORD_ADDR_W-1:0] read_addr;
+  reg [RESULTS-1:0] read_enable_reg;
+  reg [WORD_ADDR_W-1:0] stream_word_reg;
 
   generate
     for (e = 0; e < RESULTS; e = e + 1) begin : g_buffer
@@ -247,11 +272,11 @@ module tro_soft_rx #(
           .ADDR_W(WORD_ADDR_W)
       ) u_payload (
           .clk    (clk),
-          .rd_en  (read_issue && (out_entry_reg == e)),
-          .rd_addr(read_addr),
+          .rd_en  (read_enable_reg[e]),
+          .rd_addr(stream_word_reg),
           .rd_data(buffer_data[e]),
-          .wr_en  (in_write && (in_entry_reg == e)),
-          .wr_addr(in_word_addr),
+          .wr_en  (beat_write_reg[e]),
+          .wr_addr(beat_word_reg),
           .wr_data(in_word)
       );
     end
@@ -289,7 +314,6 @@ module tro_soft_rx #(
   reg storing_reg;
   reg request_reg;
   reg stream_reg;
-  reg [WORD_ADDR_W-1:0] stream_word_reg;
   reg write_valid_reg;
   reg commit_reg;
   reg keep_reg;
@@ -305,8 +329,27 @@ module tro_soft_rx #(
   wire pass_on = !storing_reg && head_ready && !head_store;
 
   assign finish = store_end || pass_on;
-  assign read_issue = grant || stream_reg;
-  assign read_addr = grant ? {WORD_ADDR_W{1'b0}} : stream_word_reg;
+
+  // Buffer reads, each enabled from a flop. Word 0 is read in the first
+  // cycle of the request and waits in the buffer's read register until the
+  // grant, so the grant input reaches no read enable or address. Words 1 to
+  // 5 follow in the cycles after the grant.
+  wire read_next = begin_store || grant || (stream_reg && !stream_last);
+
+  // The store word is chosen by a copy of the head entry a cycle late,
+  // which is the head entry in every word cycle. This keeps the 512-bit mux
+  // off out_entry_reg, which selects the head's fields for the commit.
+  reg  word_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_enable_reg <= {RESULTS{1'b0}};
+      word_entry_reg  <= 1'b0;
+    end else begin
+      read_enable_reg <= {out_entry_reg && read_next, !out_entry_reg && read_next};
+      word_entry_reg  <= out_entry_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -320,9 +363,10 @@ module tro_soft_rx #(
       out_entry_reg   <= 1'b0;
     end else begin
       if (begin_store) begin
-        storing_reg <= 1'b1;
-        request_reg <= 1'b1;
-        done_reg    <= 1'b0;
+        storing_reg     <= 1'b1;
+        request_reg     <= 1'b1;
+        done_reg        <= 1'b0;
+        stream_word_reg <= {WORD_ADDR_W{1'b0}};
       end else if (store_end) begin
         storing_reg <= 1'b0;
       end
@@ -335,7 +379,7 @@ module tro_soft_rx #(
         stream_reg      <= !stream_last;
         stream_word_reg <= stream_word_reg + 1'b1;
       end
-      write_valid_reg <= read_issue;
+      write_valid_reg <= grant || stream_reg;
       if (commit_done) begin
         commit_reg <= 1'b0;
         done_reg   <= 1'b1;
@@ -435,7 +479,7 @@ module tro_soft_rx #(
   assign s_out_ready    = ready;
   assign m_wr_req       = rst_n && request_reg;
   assign m_wr_valid     = rst_n && write_valid_reg;
-  assign m_wr_data      = buffer_data[out_entry_reg];
+  assign m_wr_data      = buffer_data[word_entry_reg];
   assign m_commit_valid = rst_n && commit_reg;
   assign m_commit_keep  = keep_reg && (head_steady || m_commit_done);
   assign m_commit_slot  = slot_reg;
