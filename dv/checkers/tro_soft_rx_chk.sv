@@ -1,7 +1,7 @@
 `include "tro_defs.vh"
 
-// Assertions of the soft flit check: frames taken whole, the store write
-// port, and exactly one event per result in order
+// Assertions of the soft flit check: frames taken whole, the beat register,
+// the store write port, and exactly one event per result in order
 module tro_soft_rx_chk #(
     parameter int PATHS    = 8,
     parameter int BUNDLES  = 4,
@@ -35,7 +35,17 @@ module tro_soft_rx_chk #(
     input logic [                     PATHS-1:0] stat_flit_rx,
     input logic [                     PATHS-1:0] stat_soft_ok,
     input logic [                     PATHS-1:0] stat_soft_fail,
-    input logic [                     PATHS-1:0] stat_discard
+    input logic [                     PATHS-1:0] stat_discard,
+
+    // Beat register and result entries inside the check
+    input logic                         beat_valid,
+    input logic [  `TRO_BEAT_IDX_W-1:0] beat_index,
+    input logic [`TRO_FRAME_BEAT_W-1:0] beat_data,
+    input logic [                  1:0] beat_write,
+    input logic [                  2:0] beat_word,
+    input logic [                  1:0] entry_busy,
+    input logic [                  1:0] entry_checked,
+    input logic [                  1:0] read_enable
 );
 
   localparam int BEATS = `TRO_FRAME_BEATS;
@@ -44,11 +54,14 @@ module tro_soft_rx_chk #(
   localparam int BEAT_W = `TRO_BEAT_IDX_W;
   localparam int WORDS = `TRO_STORE_BEATS;
   localparam int RESULTS = 2;
+  // Cycles from a result's beat 7 to its store request or event, at least
+  localparam int RESULT_LATENCY = 5;
 
   typedef struct {
     logic [TAG_W-1:0] tag;
     bit ok;
     logic [BEATS*FRAME_BEAT_W-1:0] frame;
+    longint last_cycle;
   } result_t;
 
   result_t results[$];
@@ -71,11 +84,26 @@ module tro_soft_rx_chk #(
   bit request_before;
   int bundle;
   logic [DECODERS-1:0] take;
+  logic [BEAT_W-1:0] taken_beat;
+  logic [FRAME_BEAT_W-1:0] taken_data;
+  longint cycle;
 
   assign take = s_out_valid & s_out_ready;
 
+  always_comb begin
+    taken_beat = '0;
+    taken_data = '0;
+    for (int d = 0; d < DECODERS; d++) begin
+      if (take[d]) begin
+        taken_beat = s_out_beat[d*BEAT_W+:BEAT_W];
+        taken_data = s_out_data[d*FRAME_BEAT_W+:FRAME_BEAT_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     steady = running_before & ~bundle_init & ~bundle_flush;
+    cycle++;
     if (!rst_n) begin
       results.delete();
       open_source = -1;
@@ -143,6 +171,7 @@ module tro_soft_rx_chk #(
           open_result.frame[beat*FRAME_BEAT_W+:FRAME_BEAT_W] = s_out_data[d*FRAME_BEAT_W+:FRAME_BEAT_W];
           next_beat++;
           if (beat == BEATS - 1) begin
+            open_result.last_cycle = cycle;
             results.push_back(open_result);
             open_source = -1;
           end
@@ -173,6 +202,15 @@ module tro_soft_rx_chk #(
         assert (words_left == 0)
         else $error("tro_soft_rx: gap in the store words");
       end
+      if (m_wr_req && !request_before && results.size() > 0) begin
+        a_request_latency :
+        assert (cycle - results[0].last_cycle >= RESULT_LATENCY)
+        else
+          $error(
+              "tro_soft_rx: store request %0d cycles after the result's last beat",
+              cycle - results[0].last_cycle
+          );
+      end
       if (m_wr_grant && m_wr_req) begin
         granted = 1;
         grant_slot = m_wr_slot;
@@ -200,6 +238,13 @@ module tro_soft_rx_chk #(
         if (results.size() > 0) begin
           result_t head;
           head = results[0];
+          a_event_latency :
+          assert (cycle - head.last_cycle >= RESULT_LATENCY)
+          else
+            $error(
+                "tro_soft_rx: event %0d cycles after the result's last beat",
+                cycle - head.last_cycle
+            );
           a_event_path :
           assert (event_valid == PATHS'(1) << head.tag[TAG_W-1-:3])
           else
@@ -247,9 +292,49 @@ module tro_soft_rx_chk #(
       end
     end
     running_before = rst_n ? bundle_running : '0;
-    steady_before = rst_n ? steady : '0;
-    pulse_before = rst_n ? bundle_init | bundle_flush : '0;
+    steady_before  = rst_n ? steady : '0;
+    pulse_before   = rst_n ? bundle_init | bundle_flush : '0;
     request_before = rst_n && m_wr_req;
+  end
+
+  // Beat register: every taken beat, and nothing else, reaches the CRC and
+  // the payload buffer from a flop one cycle later
+  a_beat_after_take :
+  assert property (@(posedge clk) rst_n |=> beat_valid == $past(|take))
+  else $error("tro_soft_rx: beat register out of step with the decoder handshake");
+
+  a_beat_reset :
+  assert property (@(posedge clk) !rst_n |=> !beat_valid && beat_write == '0)
+  else $error("tro_soft_rx: beat register valid after a reset cycle");
+
+  a_beat_holds_take :
+  assert property (@(posedge clk) rst_n && (|take) |=> beat_index == $past(
+      taken_beat
+  ) && beat_data == $past(
+      taken_data
+  ))
+  else $error("tro_soft_rx: beat register differs from the beat taken");
+
+  a_write_from_beat :
+  assert property (@(posedge clk) rst_n && (|beat_write) |-> $onehot(
+      beat_write
+  ) && beat_valid && beat_index != 0 && beat_index != BEAT_W'(BEATS - 1) &&
+      beat_word == beat_index - 1'b1)
+  else $error("tro_soft_rx: buffer write without a payload beat in the beat register");
+
+  a_beat_written :
+  assert property (@(posedge clk) rst_n && beat_valid && beat_index != 0 &&
+      beat_index != BEAT_W'(BEATS - 1) |-> |beat_write)
+  else $error("tro_soft_rx: payload beat %0d not written to a buffer", beat_index);
+
+  for (genvar e = 0; e < RESULTS; e++) begin : g_entry
+    a_write_open_entry :
+    assert property (@(posedge clk) rst_n && beat_write[e] |-> entry_busy[e] && !entry_checked[e])
+    else $error("tro_soft_rx: write into result entry %0d, which is free or checked", e);
+
+    a_read_checked_entry :
+    assert property (@(posedge clk) rst_n && read_enable[e] |-> entry_checked[e] && !beat_write[e])
+    else $error("tro_soft_rx: read of result entry %0d before its check", e);
   end
 
   a_reset_quiet :
@@ -338,5 +423,13 @@ bind tro_soft_rx tro_soft_rx_chk #(
     .stat_soft_fail  (stat_soft_fail),
     .stat_discard    (stat_discard),
     .bundle_init     (bundle_init),
-    .bundle_flush    (bundle_flush)
+    .bundle_flush    (bundle_flush),
+    .beat_valid      (beat_valid_reg),
+    .beat_index      (beat_index_reg),
+    .beat_data       (beat_data_reg),
+    .beat_write      (beat_write_reg),
+    .beat_word       (beat_word_reg),
+    .entry_busy      (busy_reg),
+    .entry_checked   (checked_reg),
+    .read_enable     (read_enable_reg)
 );
