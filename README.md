@@ -28,7 +28,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Link receive: streamed store writes, flit check, receive window and NAK rule, pending blocks, piggybacked fields, the per-path event that restarts the silence timer | `rtl/path/tro_link_rx.v`, `tro_lrx_*.v` | `dv/tb/link_rx`, `top_link` |
 | Link transmit: back-to-back frames with control fill, three payload buffers that read the next flit a block ahead, cut-through reads, replay reads, headers, CRC | `rtl/path/tro_link_tx.v`, `tro_ltx_*.v` | `top_link` |
 | Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proof |
-| Escalation queue and soft flit check, which keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
+| Escalation queue and soft flit check, which registers each decoder beat before its CRC and payload buffer, and keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
 | Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link` (seed 98 for the credit loop at full load), formal proof |
 | Switch scheduler with its backlog per output and VC, and multipath scheduler with registered room and the replay path chosen by state, health figure and round robin | `rtl/core/tro_switch_sched.v`, `tro_multipath_sched.v` | `top_link` (seeds 93 and 94 for the replay choice) |
@@ -98,7 +98,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Replay buffer (changed) | 33,217 | 2 | 9,783 | 0 ps | 11 ps |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
-| Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
+| Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
 | Flit store (changed) | 219,478 | 24 | 96,272 | 22 ps | 13.5 ps |
 | Switch scheduler (changed) | 78,396 | 0 | 10,451 | 16 ps | 57 ps |
 | Multipath scheduler (changed) | 6,344 | 0 | 813 | 15 ps | 5 ps |
@@ -109,7 +109,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 
 ### Layout
 
-`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's and the flit store's rows are of their older RTL). Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's, the flit store's and the soft flit check's rows are of their older RTL). Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
 
 | Unit | Size | Cells | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
 |---|---|---|---|---|---|---|---|---|---|
