@@ -332,8 +332,8 @@ module tro_soft_rx #(
 
   // Buffer reads, each enabled from a flop. Word 0 is read in the first
   // cycle of the request and waits in the buffer's read register until the
-  // grant, so the grant input reaches no read enable or address. Words 1 to
-  // 5 follow in the cycles after the grant.
+  // grant, so the grant input only sets up the read of word 1 in the next
+  // cycle. Words 1 to 5 follow in the cycles after the grant.
   wire read_next = begin_store || grant || (stream_reg && !stream_last);
 
   // The store word is chosen by a copy of the head entry a cycle late,
