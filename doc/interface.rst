@@ -1003,6 +1003,17 @@ woken. A chosen path without a free PSN entry delays the replay until one
 frees. A replay assigned to a path that goes DOWN in the same cycle is not
 sent, and its data entry stays marked for the next choice.
 
+Each path offers its marked data entries for replay one at a time, in round
+robin over the entry numbers. The next offer is the first marked entry after
+the entry offered last, counting upward and wrapping from the highest entry
+to entry 0. After a reset entry 0 counts as the one offered last. An entry
+that is marked again therefore waits behind every entry already marked, and
+a marked entry is offered after at most ``REPLAY_ENTRIES`` - 1 (31) offers of
+other entries have been taken, however often those are marked again. For
+example, with entry 30 offered last and entries 2, 5 and 31 marked, the
+offers go to 31, then 2. If the replay of 31 is NAKed while 2 is on offer,
+31 is marked again and goes after 5.
+
 Timeouts and received NAKs are counted on the path whose PSN entry timed out
 or was NAKed, and a replay on the path that sends it.
 

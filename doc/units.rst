@@ -183,7 +183,7 @@ The replay buffer owns the path's data RAM. Copies are written in the cycle they
 
 ``m_entry_ack_*`` and ``m_entry_mark_*`` carry the ACK and the replay mark of a PSN entry whose data entry belongs to another path, one each a cycle, to the path named in the reference. The owner frees an entry on an ACK event, and marks it on a mark event, only when the generation matches and, for a mark, when the entry is not already marked. An entry that is being read goes to no new flit until the read ends.
 
-A marked entry raises ``m_replay_req`` with its reference and descriptor, held until ``m_replay_grant``. The grant comes in the cycle a link transmit takes the replay. The entry is then in flight again and is not requested until it is marked again. ``m_free_valid`` pulses with the descriptor of every data entry freed by an ACK.
+A marked entry raises ``m_replay_req`` with its reference and descriptor, held until ``m_replay_grant``. The grant comes in the cycle a link transmit takes the replay. The entry is then in flight again and is not requested until it is marked again. ``m_replay_req`` is low in the cycle after a grant and shows the next marked entry from the cycle after that, chosen in round robin from the entry of the last request (interface specification, Replay buffer). The entry of ``m_replay_ref`` stays at the last request while ``m_replay_req`` is low. A mark takes effect in the data entry two cycles after the mark event or the timer expiry that makes it, and four cycles after the ACK record or ``path_down`` that makes it, so with every request granted within two cycles a marked entry is requested within 10 cycles at 4 entries and within 94 at 32 (1 plus 3 for each other entry). ``m_free_valid`` pulses with the descriptor of every data entry freed by an ACK.
 
 A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. ``PSN_LOW`` then moves to ``next_psn``, and the PSN numbering goes on, so the partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit.
 
