@@ -94,8 +94,10 @@ module tro_rb_window #(
   reg  [ SLOTS-1:0] owe_ack_next;
   reg  [ SLOTS-1:0] owe_mark_reg;
   reg  [ SLOTS-1:0] owe_mark_next;
-  reg  [ REF_W-1:0] slot_ref_reg   [0:SLOTS-1];
+  reg  [ REF_W-1:0] slot_ref_reg    [0:SLOTS-1];
+  reg  [ SLOTS-1:0] slot_local_reg;
   reg  [      15:0] timer_reg;
+  reg  [      15:0] timer_limit_reg;
   reg  [      15:0] timer_next;
   reg  [ PSN_W-1:0] timer_low_reg;
 
@@ -111,21 +113,26 @@ module tro_rb_window #(
   wire [SLOT_W-1:0] next_slot_plus;
 
   assign next_offset = next_psn_reg - psn_low_reg;
+
+  // Room for the outputs without the subtract. At most SLOTS PSNs are in
+  // flight, so the window is full exactly when PSN_LOW is SLOTS below the
+  // next PSN, and has one entry left when it is SLOTS - 1 below.
+  localparam [PSN_W-1:0] SLOTS_BACK = SLOTS;
+  wire [PSN_W-1:0] next_psn_plus = next_psn_reg + 1'b1;
+  wire window_full = (psn_low_reg == (next_psn_reg ^ SLOTS_BACK));
+  wire window_last = (psn_low_reg == (next_psn_plus ^ SLOTS_BACK));
   assign next_slot = next_psn_reg[SLOT_W-1:0];
   assign next_slot_plus = next_slot + 1'b1;
   assign sent_take = s_sent_valid && !restart && !restart_d1_reg && !restart_d2_reg && !path_down &&
       !down_d2_reg;
 
   // Stage 1: each record checked against PSN_LOW and registered with its
-  // masked map and the slot of its base. The slots from PSN_LOW up to the
-  // base go into the map as its top bits, which the rotate by the base in
-  // stage 2 carries to the slots below the base. A base at PSN_LOW with a
-  // full window sets every bit.
+  // masked map, its base's offset from PSN_LOW and the slot of its base.
   reg [PATHS-1:0] rec_take;
   reg [PATHS-1:0] rec_nak;
   reg [PATHS*SLOTS-1:0] rec_map;
   reg [PATHS*SLOT_W-1:0] rec_slot;
-  reg [SLOTS-1:0] below_base;
+  reg [PATHS*PSN_W-1:0] rec_offset;
   reg [PSN_W-1:0] record_base;
   reg [PSN_W-1:0] base_offset;
   reg [REC_W-1:0] record;
@@ -135,7 +142,7 @@ module tro_rb_window #(
     rec_nak = {PATHS{1'b0}};
     rec_map = {(PATHS * SLOTS) {1'b0}};
     rec_slot = {(PATHS * SLOT_W) {1'b0}};
-    below_base = {SLOTS{1'b0}};
+    rec_offset = {(PATHS * PSN_W) {1'b0}};
     record_base = {PSN_W{1'b0}};
     base_offset = {PSN_W{1'b0}};
     record = {REC_W{1'b0}};
@@ -148,11 +155,9 @@ module tro_rb_window #(
       rec_take[i] = s_ack_valid[i] && !restart_d1_reg && (record[`TRO_REC_EPOCH] == tx_epoch) &&
           (base_offset <= next_offset);
       rec_nak[i] = record[`TRO_REC_NAK] && (base_offset < next_offset);
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        below_base[s] = (base_offset[SLOT_W-1:0] > ~s[SLOT_W-1:0]) || (base_offset == SLOTS);
-      end
-      rec_map[i*SLOTS+:SLOTS] = (record[`TRO_REC_MAP] & record[`TRO_REC_MASK]) | below_base;
+      rec_map[i*SLOTS+:SLOTS] = record[`TRO_REC_MAP] & record[`TRO_REC_MASK];
       rec_slot[i*SLOT_W+:SLOT_W] = record_base[SLOT_W-1:0];
+      rec_offset[i*PSN_W+:PSN_W] = base_offset;
     end
   end
 
@@ -173,6 +178,7 @@ module tro_rb_window #(
   reg [       PATHS-1:0] s1_nak_reg;
   reg [ PATHS*SLOTS-1:0] s1_map_reg;
   reg [PATHS*SLOT_W-1:0] s1_base_reg;
+  reg [ PATHS*PSN_W-1:0] s1_offset_reg;
   reg [       SLOTS-1:0] s1_sent_reg;
   reg [       SLOTS-1:0] s1_lap_reg;
 
@@ -187,29 +193,42 @@ module tro_rb_window #(
   end
 
   always @(posedge clk) begin
-    s1_map_reg  <= rec_map;
+    s1_map_reg <= rec_map;
     s1_base_reg <= rec_slot;
-    s1_nak_reg  <= rec_nak;
+    s1_offset_reg <= rec_offset;
+    s1_nak_reg <= rec_nak;
     s1_sent_reg <= sent_mask;
-    s1_lap_reg  <= psn_low_reg[PSN_W-1] ? low_above : ~low_above;
+    s1_lap_reg <= psn_low_reg[PSN_W-1] ? low_above : ~low_above;
   end
 
-  // Stage 2: records placed on the window slots. The map is rotated by the
-  // record's own base. Map bits carried past the window wrap into the range
-  // below the base, which the base closes anyway.
+  // Stage 2: records placed on the window slots. The slots from PSN_LOW up
+  // to the base go into the map as its top bits, which the rotate by the
+  // base carries to the slots below the base. A base at PSN_LOW with a full
+  // window sets every bit. Map bits carried past the window wrap into the
+  // range below the base, which the base closes anyway. The offsets are
+  // decoded here, not in stage 1, to keep the subtract from PSN_LOW and the
+  // decode out of one cycle with the record's late arrival.
   reg [ SLOTS-1:0] rel_ack;
   reg [ SLOTS-1:0] rel_nak;
   reg [SLOT_W-1:0] base_slot;
+  reg [ PSN_W-1:0] offset;
+  reg [ SLOTS-1:0] below_base;
   reg [ SLOTS-1:0] map_carried;
 
   always @* begin
     rel_ack = {SLOTS{1'b0}};
     rel_nak = {SLOTS{1'b0}};
     base_slot = {SLOT_W{1'b0}};
+    offset = {PSN_W{1'b0}};
+    below_base = {SLOTS{1'b0}};
     map_carried = {SLOTS{1'b0}};
     for (i = 0; i < PATHS; i = i + 1) begin
-      base_slot   = s1_base_reg[i*SLOT_W+:SLOT_W];
-      map_carried = rotate_up(s1_map_reg[i*SLOTS+:SLOTS], base_slot);
+      base_slot = s1_base_reg[i*SLOT_W+:SLOT_W];
+      offset = s1_offset_reg[i*PSN_W+:PSN_W];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        below_base[s] = (offset[SLOT_W-1:0] > ~s[SLOT_W-1:0]) || (offset == SLOTS);
+      end
+      map_carried = rotate_up(s1_map_reg[i*SLOTS+:SLOTS] | below_base, base_slot);
       if (s1_take_reg[i]) begin
         rel_ack = rel_ack | (map_carried & s1_sent_reg);
         if (s1_nak_reg[i]) begin
@@ -246,16 +265,13 @@ module tro_rb_window #(
   reg  [SLOTS-1:0] close_ack;
   reg  [SLOTS-1:0] close_nak;
   reg  [SLOTS-1:0] close_mark;
-  reg  [SLOTS-1:0] slot_local;
-
   assign any_open = |open_reg;
-  assign expire = any_open && ((timer_reg + 1'b1) >= cfg_timer_limit);
+  assign expire = any_open && ((timer_reg + 1'b1) >= timer_limit_reg);
   assign close_all = expire || down_d2_reg || restart_d2_reg;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_match[s] = s2_valid_reg && open_reg[s] && (lap_reg[s] == s2_lap_reg[s]);
-      slot_local[s] = (slot_ref_reg[s][`TRO_REF_PATH] == path_id);
     end
     close_ack  = s2_ack_reg & slot_match;
     close_nak  = s2_nak_reg & slot_match & ~close_ack;
@@ -273,10 +289,10 @@ module tro_rb_window #(
     hit_index = {HIT_IDX_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       hit_index = {slot_ref_reg[s][REF_ENTRY_LSB+:ENTRY_W], slot_ref_reg[s][`TRO_REF_GEN]};
-      if (close_ack[s] && slot_local[s]) begin
+      if (close_ack[s] && slot_local_reg[s]) begin
         ack_hit[hit_index] = 1'b1;
       end
-      if (close_mark[s] && slot_local[s]) begin
+      if (close_mark[s] && slot_local_reg[s]) begin
         mark_hit[hit_index] = 1'b1;
       end
     end
@@ -345,8 +361,8 @@ module tro_rb_window #(
   // generation wraps, and its late ACK would free a live entry.
   always @* begin
     open_next = open_reg & ~(close_ack | close_mark);
-    owe_ack_next = owe_ack_reg | (close_ack & ~slot_local);
-    owe_mark_next = owe_mark_reg | (close_mark & ~slot_local);
+    owe_ack_next = owe_ack_reg | (close_ack & ~slot_local_reg);
+    owe_mark_next = owe_mark_reg | (close_mark & ~slot_local_reg);
     if (ack_pick_valid) begin
       owe_ack_next[ack_pick] = 1'b0;
     end
@@ -375,9 +391,12 @@ module tro_rb_window #(
     end
   end
 
+  // Whether the slot's data entry is local is kept with the slot, so path_id
+  // does not reach the closures
   always @(posedge clk) begin
     if (sent_take) begin
       slot_ref_reg[next_slot] <= s_sent_ref;
+      slot_local_reg[next_slot] <= (s_sent_ref[`TRO_REF_PATH] == path_id);
       lap_reg[next_slot] <= next_psn_reg[PSN_W-1];
     end
   end
@@ -431,7 +450,8 @@ module tro_rb_window #(
     end
   end
 
-  // Replay timer on the oldest open entry
+  // Replay timer on the oldest open entry. The limit is registered, because
+  // the expiry fans out to every slot's closure.
   always @* begin
     timer_next = timer_reg + 1'b1;
     if (!any_open || close_all || (psn_low_reg != timer_low_reg)) begin
@@ -441,19 +461,21 @@ module tro_rb_window #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timer_reg      <= 16'd0;
-      timer_low_reg  <= {PSN_W{1'b0}};
-      down_d1_reg    <= 1'b0;
-      down_d2_reg    <= 1'b0;
-      restart_d1_reg <= 1'b0;
-      restart_d2_reg <= 1'b0;
+      timer_reg       <= 16'd0;
+      timer_limit_reg <= 16'hffff;
+      timer_low_reg   <= {PSN_W{1'b0}};
+      down_d1_reg     <= 1'b0;
+      down_d2_reg     <= 1'b0;
+      restart_d1_reg  <= 1'b0;
+      restart_d2_reg  <= 1'b0;
     end else begin
-      timer_reg      <= timer_next;
-      timer_low_reg  <= psn_low_reg;
-      down_d1_reg    <= path_down;
-      down_d2_reg    <= down_d1_reg;
-      restart_d1_reg <= restart;
-      restart_d2_reg <= restart_d1_reg;
+      timer_reg       <= timer_next;
+      timer_limit_reg <= cfg_timer_limit;
+      timer_low_reg   <= psn_low_reg;
+      down_d1_reg     <= path_down;
+      down_d2_reg     <= down_d1_reg;
+      restart_d1_reg  <= restart;
+      restart_d2_reg  <= restart_d1_reg;
     end
   end
 
@@ -495,9 +517,8 @@ module tro_rb_window #(
   assign sent_accept = sent_take;
   assign next_psn = next_psn_reg;
   assign psn_low = psn_low_reg;
-  assign psn_room_replay = (next_offset < SLOTS) && !owe_ack_reg[next_slot] &&
-      !owe_mark_reg[next_slot];
-  assign psn_room_new = (next_offset < SLOTS - 1) && !owe_ack_reg[next_slot] &&
+  assign psn_room_replay = !window_full && !owe_ack_reg[next_slot] && !owe_mark_reg[next_slot];
+  assign psn_room_new = !window_full && !window_last && !owe_ack_reg[next_slot] &&
       !owe_mark_reg[next_slot] && !owe_ack_reg[next_slot_plus] && !owe_mark_reg[next_slot_plus];
   assign window_empty = !any_open;
   assign m_entry_ack_valid = entry_ack_valid_reg;

@@ -5,7 +5,8 @@
 // freed only by an ACK of one of its transmissions whose generation matches,
 // from this path's window or from another path's ACK event, or by a flush.
 // NAKs, timeouts and path down mark entries for replay in the data entry, so
-// the marks survive the restart, and marked entries are offered one at a time.
+// the marks survive the restart, and marked entries are offered one at a time,
+// in round robin from the entry after the one offered last.
 module tro_replay_buffer #(
     parameter ENTRIES = `TRO_REPLAY_ENTRIES,
     parameter ENTRY_W = `TRO_REPLAY_ID_W
@@ -113,6 +114,7 @@ module tro_replay_buffer #(
   reg                           rd_grant_reg;
   reg                           rd_active_reg;
   reg     [        ENTRY_W-1:0] rd_entry_reg;
+  reg     [        ENTRIES-1:0] reading_reg;
   reg     [`TRO_BEAT_IDX_W-1:0] rd_beat_reg;
   reg                           rd_data_valid_reg;
   reg                           free_valid_reg;
@@ -125,34 +127,38 @@ module tro_replay_buffer #(
   always @* begin
     free_pick = {ENTRY_W{1'b0}};
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (!used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0]))) begin
+      if (!used_reg[e] && !reading_reg[e]) begin
         free_pick = e[ENTRY_W-1:0];
       end
     end
   end
 
-  // A free entry for room_new, also leaving out the entry of a read that
-  // starts in this cycle. The multipath scheduler sees room_new a cycle
-  // late, and the read would then hold that entry.
-  wire read_start = s_rd_req && !rd_active_reg && !rd_grant_reg;
-  reg  room_entry_valid;
+  // The entry being read is kept one-hot, so the free entry search starts
+  // from registers alone
+  wire [ENTRIES-1:0] free_avail = ~used_reg & ~reading_reg;
+  wire [ENTRIES-1:0] free_hot = free_avail & (~free_avail + 1'b1);
+  wire two_free = |(free_avail & ~free_hot);
+  reg [ENTRIES-1:0] read_start_hot;
 
   always @* begin
-    room_entry_valid = 1'b0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (!used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0])) &&
-          !(read_start && (s_rd_entry == e[ENTRY_W-1:0]))) begin
-        room_entry_valid = 1'b1;
-      end
+      read_start_hot[e] = (s_rd_entry == e[ENTRY_W-1:0]);
     end
   end
+
+  // A free entry for room_new, also leaving out the entry of a read that
+  // starts in this cycle. The multipath scheduler sees room_new a cycle
+  // late, and the read would then hold that entry. Only a read of the last
+  // free entry matters, which keeps the read port's inputs off the search.
+  wire read_start = s_rd_req && !rd_active_reg && !rd_grant_reg;
+  wire room_entry_valid = (|free_avail) && (!read_start || two_free || (s_rd_entry != free_pick));
 
   // Reference of a new flit, with the generation filled in
   wire [`TRO_REPLAY_ID_W-1:0] free_ref_entry;
   wire [`TRO_REPLAY_ID_W-1:0] req_ref_entry;
-  wire [           REF_W-1:0] sent_ref;
-  wire                        sent_accept;
-  wire                        sent_new;
+  wire [REF_W-1:0] sent_ref;
+  wire sent_accept;
+  wire sent_new;
 
   generate
     if (ENTRY_W < `TRO_REPLAY_ID_W) begin : g_entry_pad
@@ -271,47 +277,58 @@ module tro_replay_buffer #(
   // Free report, the entry taken by a new flit first so that its report is
   // not lost when the descriptor is overwritten. The picks are one-hot, which
   // keeps an encode and a decode off the way from the free entry search to
-  // the descriptor read.
-  reg [ENTRIES-1:0] free_avail;
-
-  always @* begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      free_avail[e] = !used_reg[e] && !(rd_active_reg && (rd_entry_reg == e[ENTRY_W-1:0]));
-    end
-  end
-
-  wire [ENTRIES-1:0] free_hot = free_avail & (~free_avail + 1'b1);
+  // the descriptor read. Both descriptors are read before the choice, so the
+  // late choice drives one 2:1 mux per bit and not the whole read.
   wire [ENTRIES-1:0] report_first = report_reg & (~report_reg + 1'b1);
   wire report_pick_valid = |report_reg;
-  wire [ ENTRIES-1:0] report_hot = (sent_new && (|(report_reg & free_hot))) ? free_hot : report_first;
-  reg [DESC_W-1:0] report_desc;
+  wire report_taken = sent_new && (|(report_reg & free_hot));
+  wire [ENTRIES-1:0] report_hot = report_taken ? free_hot : report_first;
+  reg [DESC_W-1:0] taken_desc;
+  reg [DESC_W-1:0] first_desc;
 
   always @* begin
-    report_desc = {DESC_W{1'b0}};
+    taken_desc = {DESC_W{1'b0}};
+    first_desc = {DESC_W{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (report_hot[e]) begin
-        report_desc = report_desc | desc_reg[e];
+      if (free_hot[e]) begin
+        taken_desc = taken_desc | desc_reg[e];
+      end
+      if (report_first[e]) begin
+        first_desc = first_desc | desc_reg[e];
       end
     end
   end
 
-  // Marked entry to offer for replay
-  reg  [ENTRY_W-1:0] mark_pick;
-  reg                mark_pick_valid;
+  wire [ DESC_W-1:0] report_desc = report_taken ? taken_desc : first_desc;
+
+  // Marked entry to offer for replay, in round robin. The entry of the last
+  // offer stays in req_entry_reg after its grant, so the first marked entry
+  // above it goes next, and the lowest marked entry when none is above.
+  reg  [ENTRIES-1:0] marked_above;
+  reg  [ENTRY_W-1:0] above_pick;
+  reg  [ENTRY_W-1:0] lowest_pick;
+  wire [ENTRY_W-1:0] mark_pick;
+  wire               mark_pick_valid;
   wire               replay_taken;
 
   assign replay_taken = req_valid_reg && m_replay_grant;
 
   always @* begin
-    mark_pick = {ENTRY_W{1'b0}};
-    mark_pick_valid = 1'b0;
+    above_pick  = {ENTRY_W{1'b0}};
+    lowest_pick = {ENTRY_W{1'b0}};
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      marked_above[e] = marked_reg[e] && (e[ENTRY_W-1:0] > req_entry_reg);
+      if (marked_above[e]) begin
+        above_pick = e[ENTRY_W-1:0];
+      end
       if (marked_reg[e]) begin
-        mark_pick = e[ENTRY_W-1:0];
-        mark_pick_valid = 1'b1;
+        lowest_pick = e[ENTRY_W-1:0];
       end
     end
   end
+
+  assign mark_pick = (|marked_above) ? above_pick : lowest_pick;
+  assign mark_pick_valid = |marked_reg;
 
   always @* begin
     used_next   = used_reg & ~entry_free;
@@ -437,6 +454,7 @@ module tro_replay_buffer #(
       rd_grant_reg      <= 1'b0;
       rd_active_reg     <= 1'b0;
       rd_entry_reg      <= {ENTRY_W{1'b0}};
+      reading_reg       <= {ENTRIES{1'b0}};
       rd_beat_reg       <= {`TRO_BEAT_IDX_W{1'b0}};
       rd_data_valid_reg <= 1'b0;
     end else begin
@@ -446,12 +464,14 @@ module tro_replay_buffer #(
         rd_beat_reg <= rd_beat_reg + 1'b1;
         if (rd_beat_reg == LAST_BEAT) begin
           rd_active_reg <= 1'b0;
+          reading_reg   <= {ENTRIES{1'b0}};
         end
       end
-      if (s_rd_req && !rd_active_reg && !rd_grant_reg) begin
+      if (read_start) begin
         rd_grant_reg  <= 1'b1;
         rd_active_reg <= 1'b1;
         rd_entry_reg  <= s_rd_entry;
+        reading_reg   <= read_start_hot;
         rd_beat_reg   <= {`TRO_BEAT_IDX_W{1'b0}};
       end
     end
