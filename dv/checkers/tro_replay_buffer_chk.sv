@@ -57,6 +57,7 @@ module tro_replay_buffer_chk #(
     input logic [                      ENTRIES-1:0] entry_free,
     input logic                                     rd_active,
     input logic [                      ENTRY_W-1:0] rd_entry,
+    input logic [                      ENTRIES-1:0] reading,
 
     // PSN window
     input logic [              `TRO_PSN_WINDOW-1:0] open,
@@ -223,6 +224,12 @@ module tro_replay_buffer_chk #(
       s_sent_ref[`TRO_REF_ENTRY] == `TRO_REPLAY_ID_W'(free_entry))
   else $error("tro_replay_buffer: new flit reference is not free_entry of this path");
 
+  a_reading_entry :
+  assert property (@(posedge clk) rst_n |->
+      reading == (rd_active ? (ENTRIES'(1) << rd_entry) : '0))
+  else $error("tro_replay_buffer: entries %h shown as read, read of %0d active %0d", reading,
+              rd_entry, rd_active);
+
   a_free_entry_unused :
   assert property (@(posedge clk) rst_n && room_new |-> !used[free_entry] &&
       !(rd_active && rd_entry == free_entry))
@@ -263,6 +270,7 @@ module tro_replay_buffer_chk #(
       m_replay_ref[`TRO_REF_PATH] == path_id && int'(m_replay_ref[`TRO_REF_ENTRY]) < ENTRIES &&
       marked[replay_entry] && used[replay_entry] && gen[replay_entry] == m_replay_ref[`TRO_REF_GEN])
   else $error("tro_replay_buffer: replay request for an entry that is not marked");
+
 
   // Read port: one grant at a time, six beats, progress past copies
   int beats_owed;
@@ -558,6 +566,75 @@ module tro_replay_buffer_chk #(
     end
   end
 
+  // Fair offers, as in the offer proof: while an entry is marked and not on
+  // offer, at most ENTRIES - 1 offers of other entries are taken, and it
+  // waits at most OfferWait cycles while every request is granted within
+  // GrantWaitMax + 1 cycles. Offers go round robin from the entry of the
+  // last offer, and the two potentials bound what is left of each count.
+  localparam int OfferCycles = GrantWaitMax + 2;
+  localparam int OfferWait = 1 + OfferCycles * (ENTRIES - 1);
+  localparam int MarkLag = 3;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_fair
+    logic waiting;
+    int   offers_passed;
+    int   offer_wait;
+    int   distance;
+    int   fair_left;
+    int   wait_left;
+    int   mark_lag;
+
+    assign waiting = marked[e] && !(m_replay_req && replay_entry == ENTRY_W'(e));
+    assign distance = ((e - int'(replay_entry) - 1 + ENTRIES) % ENTRIES) + 1;
+    assign fair_left = offers_passed + distance + (m_replay_req ? 1 : 0);
+    assign wait_left = offer_wait + 1 + OfferCycles * (distance - 1) +
+        (m_replay_req ? (GrantWaitMax - grant_wait + 1) : 0);
+
+    always @(posedge clk) begin
+      if (!rst_n || !waiting) begin
+        offers_passed <= 0;
+        offer_wait    <= 0;
+      end else begin
+        offers_passed <= offers_passed + ((m_replay_req && m_replay_grant) ? 1 : 0);
+        offer_wait    <= replay_fair ? offer_wait + 1 : 0;
+      end
+    end
+
+    // Cycles a mark due at the ports waits to show in the data entry
+    always @(posedge clk) begin
+      if (!rst_n || !mark_due[e] || may_free[e] || marked[e] || flush ||
+          (m_replay_req && replay_entry == ENTRY_W'(e))) begin
+        mark_lag <= 0;
+      end else begin
+        mark_lag <= mark_lag + 1;
+      end
+    end
+
+    a_replay_fair :
+    assert property (@(posedge clk) rst_n |-> offers_passed < ENTRIES)
+    else $error("tro_replay_buffer: marked entry %0d passed over by %0d offers", e, offers_passed);
+
+    a_offer_wait :
+    assert property (@(posedge clk) rst_n |-> offer_wait <= OfferWait)
+    else $error("tro_replay_buffer: marked entry %0d waited %0d cycles for its offer", e,
+                offer_wait);
+
+    a_fair_potential :
+    assert property (@(posedge clk) rst_n && waiting |-> fair_left <= ENTRIES)
+    else $error("tro_replay_buffer: entry %0d has %0d offers passed at distance %0d", e,
+                offers_passed, distance);
+
+    a_wait_potential :
+    assert property (@(posedge clk) rst_n && waiting |-> wait_left <= OfferWait)
+    else $error("tro_replay_buffer: entry %0d has waited %0d cycles at distance %0d", e,
+                offer_wait, distance);
+
+    a_mark_lag :
+    assert property (@(posedge clk) rst_n |-> mark_lag <= MarkLag)
+    else $error("tro_replay_buffer: mark of entry %0d not in the data entry after %0d cycles", e,
+                mark_lag);
+  end
+
   // A flit taken outside a restart gets the next PSN
   a_sent_recorded :
   assert property (@(posedge clk) rst_n && s_sent_valid |=> !rst_n || (next_psn == $past(
@@ -651,6 +728,7 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .entry_free        (entry_free),
     .rd_active         (rd_active_reg),
     .rd_entry          (rd_entry_reg),
+    .reading           (reading_reg),
     .open              (u_window.open_reg),
     .lap               (u_window.lap_reg),
     .owe_ack           (u_window.owe_ack_reg),

@@ -169,6 +169,7 @@ module replay_buffer_agent #(
   int                   seen_replays;
   int                   quiet_cycles;
   int                   reading_entry = -1;
+  int                   last_offered;
 
   // Coverage of the scenarios the bench is meant to reach
   int                   count_psn_wraps;
@@ -259,7 +260,13 @@ module replay_buffer_agent #(
     end
   endtask
 
-  // Monitors, sampled on the rising edge
+  // Monitors, sampled on the rising edge. Entry 0 counts as the last one
+  // offered after a reset.
+  always @(posedge clk) begin
+    if (!rst_n) last_offered <= 0;
+    else if (replay_req) last_offered <= int'(replay_ref[`TRO_REF_ENTRY]);
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (entry_ack_valid) seen_ack.push_back(entry_ack_ref);
@@ -1251,6 +1258,119 @@ module replay_buffer_agent #(
     end
   endtask
 
+  // The entry the specification offers next: the first marked entry after
+  // the one offered last, wrapping to entry 0
+  function automatic int next_offer(input int after);
+    for (int step = 1; step <= ENTRIES; step++) begin
+      int entry;
+      entry = (after + step) % ENTRIES;
+      if (entry_marked[entry]) return entry;
+    end
+    return -1;
+  endfunction
+
+  // Fair offers. In the first round entries 0 and 1 and the highest entry
+  // are marked, in the second every entry, and each replay of another entry
+  // is NAKed so that it is marked again at once. The waiting
+  // entry (the highest, then the one offered last before the marks) must be
+  // offered after at most ENTRIES - 1 offers of other entries, and every
+  // offer must be the one the round robin gives.
+  task automatic directed_fair_offers();
+    int psn_of[ENTRIES];
+    int waiting;
+    int last_seen;
+    int psn;
+    int entry;
+    int expected;
+    int offers;
+    int naks;
+    bit offered;
+    logic [Paths-1:0] valid;
+    logic [Paths*RecW-1:0] records;
+    logic [RecW-1:0] record;
+    logic [Window-1:0] map;
+    for (int round = 0; round < 2; round++) begin
+      clean_start();
+      for (int e = 0; e < ENTRIES; e++) psn_of[e] = -1;
+      for (int f = 0; f < ENTRIES && model_room_new(); f++) begin
+        psn = model_next;
+        step_new_flit();
+        psn_of[int'(psn_ref[psn][`TRO_REF_ENTRY])] = psn;
+      end
+      for (int e = 0; e < ENTRIES; e++) check(psn_of[e] >= 0, $sformatf("entry %0d holds a flit", e));
+
+      // The first round ACKs every flit but those of entries 0, 1 and the
+      // highest. A timeout then marks what is open. NAK records would not do
+      // here, because the highest entry's base would ACK the lower PSNs.
+      waiting = (round == 0) ? ENTRIES - 1 : last_offered;
+      if (round == 0) begin
+        record = ack_record_below(psn_of[0]);
+        map = '0;
+        for (int e = 2; e < waiting; e++) map[psn_offset(psn_of[e], psn_of[0])] = 1'b1;
+        record[`TRO_REC_MAP] = map;
+        valid = '0;
+        records = '0;
+        valid[0] = 1'b1;
+        records[0+:RecW] = record;
+        drive_records(valid, records, naks);
+        settle_and_compare(0, 0, 0, 0, 0);
+      end
+      last_seen = last_offered;
+      step_timeout();
+      expected = next_offer(last_seen);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (round == 1 || e < 2 || e == waiting)
+          check(entry_marked[e], $sformatf("entry %0d marked", e));
+      end
+
+      // Replay what is offered here, and NAK each replay of another entry
+      offers = 0;
+      offered = 1'b0;
+      for (int step = 0; step < 3 * ENTRIES && !offered; step++) begin
+        entry = int'(replay_ref[`TRO_REF_ENTRY]);
+        check(replay_req && entry == expected, $sformatf(
+              "offer of entry %0d, the round robin gives %0d", entry, expected));
+        if (!replay_req) break;
+        if (entry == waiting) begin
+          offered = 1'b1;
+        end else begin
+          psn = model_next;
+          grant_here(entry);
+          offers++;
+          expected = next_offer(entry);
+          settle_and_compare(0, 0, 0, 0, 1);
+          valid = '0;
+          records = '0;
+          valid[step%Paths] = 1'b1;
+          records[(step%Paths)*RecW+:RecW] = nak_record(psn);
+          drive_records(valid, records, naks);
+          settle_and_compare(naks, naks, 0, 0, 0);
+          check(entry_marked[entry], "a NAKed replay marks its entry again");
+        end
+      end
+      check(offered && offers <= ENTRIES - 1, $sformatf(
+            "entry %0d offered after %0d offers of others, at most %0d", waiting, offers,
+            ENTRIES - 1));
+      if (round == 1) begin
+        check(offers == ENTRIES - 1, $sformatf(
+              "entry %0d offered after %0d offers with every entry marked, expected %0d", waiting,
+              offers, ENTRIES - 1));
+      end
+
+      // Replay every marked entry, then ACK everything
+      while (replay_req) begin
+        grant_here(entry);
+        settle_and_compare(0, 0, 0, 0, 1);
+      end
+      valid = '0;
+      records = '0;
+      valid[4] = 1'b1;
+      records[4*RecW+:RecW] = ack_record_below(model_next);
+      drive_records(valid, records, naks);
+      settle_and_compare(0, 0, 0, 0, 0);
+    end
+  endtask
+
   // Many steps of one kind in a row fill the window and the entries
   task automatic run_step(input int kind);
     case (kind)
@@ -1301,9 +1421,10 @@ module replay_buffer_agent #(
         FirstDirectedSeed + 1: directed_nak_timer();
         FirstDirectedSeed + 2: directed_restart_marks();
         FirstDirectedSeed + 3: directed_ack_with_down();
+        FirstDirectedSeed + 4: directed_fair_offers();
         default: ;
       endcase
-      if (seed_value >= FirstDirectedSeed && seed_value <= FirstDirectedSeed + 3)
+      if (seed_value >= FirstDirectedSeed && seed_value <= FirstDirectedSeed + 4)
         $display("%s: directed case of seed %0d done at %0t", NAME, seed_value, $time);
     end
     for (int step = 0; step < STEPS; step++) begin
