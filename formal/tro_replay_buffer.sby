@@ -3,7 +3,10 @@
 #
 # abc pdr did not close these properties in 20 minutes, so they are bounded
 # proofs from reset: the bounded task checks every property to depth 11 in
-# CI, and the deep task to depth 12 in make formal-deep.
+# CI, and the deep task to depth 12 in make formal-deep. The earliest mark
+# lands in step 6, so depth 11 reaches the whole mark lag of 3 cycles but
+# not the 14-cycle request bound. The wait after the mark is proved without
+# a depth in tro_replay_buffer_fair.sby.
 [tasks]
 bounded
 deep

@@ -1,4 +1,5 @@
 // Formal harness for tro_replay_buffer at 4 data entries: no loss, no duplication, bounded progress
+// and fair replay offers
 `include "tro_defs.vh"
 
 module tro_replay_buffer_props #(
@@ -452,6 +453,50 @@ module tro_replay_buffer_props #(
     end
   end
 
+  // Offers of other entries taken while an entry is marked in the buffer and
+  // not offered itself. The marks are read from the buffer, as the
+  // specification's bound counts from the mark.
+  localparam PASS_W = 3;
+
+  logic [ENTRIES-1:0] marked;
+  logic [ENTRIES-1:0][PASS_W-1:0] passed_reg;
+
+  assign marked = u_buffer.marked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_reg <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (!marked[entry] || (m_replay_req && (request_entry == ENTRY_W'(entry)))) begin
+          passed_reg[entry] <= '0;
+        end else if (replay_grant) begin
+          passed_reg[entry] <= passed_reg[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles a mark due at the ports waits to show in the buffer
+  localparam MARK_LAG = 3;
+
+  logic [ENTRIES-1:0][WAIT_W-1:0] mark_lag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_lag_reg <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (!mark_due_reg[entry] || may_free_reg[entry] || marked[entry] || flush ||
+            (m_replay_req && (request_entry == ENTRY_W'(entry)))) begin
+          mark_lag_reg[entry] <= '0;
+        end else begin
+          mark_lag_reg[entry] <= mark_lag_reg[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Environment
   m_start_in_reset :
   assume property (@(posedge clk) !first_cycle_reg || !rst_n);
@@ -570,6 +615,21 @@ module tro_replay_buffer_props #(
         (report_wait_reg[entry] < WAIT_W'(REPORT_BOUND)));
   end
 
+  // Fair offers: a marked entry is offered after at most ENTRIES - 1 offers
+  // of other entries. A mark that the ports have made reaches the buffer's
+  // data entry within MARK_LAG cycles, so a request's wait splits into the
+  // lag, reached in full within the depth, and the wait for the offer,
+  // which the offer proof bounds without a depth.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_fair
+    a_replay_fair :
+    assert property (@(posedge clk) first_cycle_reg || !rst_n ||
+        (passed_reg[entry] < PASS_W'(ENTRIES)));
+
+    a_mark_lag :
+    assert property (@(posedge clk) first_cycle_reg || !rst_n ||
+        (mark_lag_reg[entry] < WAIT_W'(MARK_LAG + 1)));
+  end
+
   // Reachability
   always @(posedge clk) begin
     if (!first_cycle_reg && rst_n) begin
@@ -587,6 +647,7 @@ module tro_replay_buffer_props #(
       c_replay_waits : cover ((mark_wait_reg[0] == WAIT_W'(4)) && m_replay_req && (request_entry == '0));
       c_all_used : cover (live_reg == '1);
       c_flush_live : cover (flush && (|live_reg));
+      c_mark_lag : cover (mark_lag_reg[0] == WAIT_W'(MARK_LAG));
     end
   end
 
