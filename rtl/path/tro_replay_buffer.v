@@ -118,7 +118,9 @@ module tro_replay_buffer #(
   reg     [`TRO_BEAT_IDX_W-1:0] rd_beat_reg;
   reg                           rd_data_valid_reg;
   reg                           free_valid_reg;
-  reg     [         DESC_W-1:0] free_desc_reg;
+  reg                           report_taken_reg;
+  reg     [         DESC_W-1:0] taken_desc_reg;
+  reg     [         DESC_W-1:0] first_desc_reg;
   reg                           replay_event_reg;
 
   // Free entry for the next new flit
@@ -277,11 +279,13 @@ module tro_replay_buffer #(
   // Free report, the entry taken by a new flit first so that its report is
   // not lost when the descriptor is overwritten. The picks are one-hot, which
   // keeps an encode and a decode off the way from the free entry search to
-  // the descriptor read. Both descriptors are read before the choice, so the
-  // late choice drives one 2:1 mux per bit and not the whole read.
+  // the descriptor read. A new flit arrives late in the cycle in the whole
+  // block, so both descriptors are registered and the choice is applied
+  // after the registers.
   wire [ENTRIES-1:0] report_first = report_reg & (~report_reg + 1'b1);
   wire report_pick_valid = |report_reg;
-  wire report_taken = sent_new && (|(report_reg & free_hot));
+  wire taken_pending = |(report_reg & free_hot);
+  wire report_taken = sent_new && taken_pending;
   wire [ENTRIES-1:0] report_hot = report_taken ? free_hot : report_first;
   reg [DESC_W-1:0] taken_desc;
   reg [DESC_W-1:0] first_desc;
@@ -298,8 +302,6 @@ module tro_replay_buffer #(
       end
     end
   end
-
-  wire [ DESC_W-1:0] report_desc = report_taken ? taken_desc : first_desc;
 
   // Marked entry to offer for replay, in round robin. The entry of the last
   // offer stays in req_entry_reg after its grant, so the first marked entry
@@ -406,8 +408,17 @@ module tro_replay_buffer #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      report_taken_reg <= 1'b0;
+    end else begin
+      report_taken_reg <= report_taken;
+    end
+  end
+
+  always @(posedge clk) begin
     if (report_pick_valid) begin
-      free_desc_reg <= report_desc;
+      taken_desc_reg <= taken_desc;
+      first_desc_reg <= first_desc;
     end
   end
 
@@ -486,7 +497,7 @@ module tro_replay_buffer #(
   assign m_replay_ref = {gen_reg[req_entry_reg], req_ref_entry, path_id};
   assign m_replay_desc = desc_reg[req_entry_reg];
   assign m_free_valid = free_valid_reg;
-  assign m_free_desc = free_desc_reg;
+  assign m_free_desc = report_taken_reg ? taken_desc_reg : first_desc_reg;
   assign room_new = psn_room_new && room_entry_valid && !restart && !path_down;
   assign room_replay = psn_room_replay && !restart && !path_down;
   assign entries_free = !(|used_reg);
