@@ -410,3 +410,40 @@ Later findings
        than its input's, a release from b to b across a timeout and a
        release waiting across two pulses have no bin of their own and are
        not covered yet.
+   * - LF-7
+     - A path's replay buffer offers its marked entries lowest number
+       first. Entries 0 and 1 and entry 31 are marked, and each replay of 0
+       or 1 is NAKed again, for example on a path whose noise keeps hitting
+       it. The next offer is chosen in the cycle after a grant, before the
+       new NAK has marked the entry again, so the offers alternate between
+       0 and 1 and entry 31 waits for as long as that goes on. Its flit
+       holds its bundle's reorder window and credits, so memory traffic of
+       the bundle stalls behind it.
+     - Unbounded replay wait, bundle stall
+     - Offers go round robin from the entry of the last offer, so a marked
+       entry waits for at most ``REPLAY_ENTRIES`` - 1 offers of other
+       entries (interface specification, Replay buffer).
+     - ``replay_buffer`` seed 8, which failed on the RTL before the fix
+       (with 4 entries entry 3 was passed over by 4 offers and more), the
+       checker's ``a_replay_fair`` in the replay buffer and top benches,
+       and the offer proof
+       (``tro_replay_buffer_fair``), which closes by PDR with the bound in
+       offers and in cycles; ``top_link`` seeds 4, 5, 9, 10, 21, 93 and 94
+       ran on the fixed RTL
+   * - LF-8
+     - The replay buffer proof checked that a marked flit is requested
+       within 14 cycles at a depth of 11. From reset the earliest mark
+       lands at cycle 6, so no run in the proof reached the bound, and the
+       lowest-first offers of LF-7 passed it. Only waits of up to about 5
+       of the 14 cycles were checked.
+     - Proof close to vacuous
+     - The wait is split in two. The mark lag (``a_mark_lag``: a mark
+       the ports have made shows in the data entry within 3 cycles) is
+       reached in full within the bounded task's depth of 11, and the offer
+       proof shows without a depth that a marked entry is offered after at
+       most 3 offers of other entries and within 10 cycles while every
+       request is granted within 2 cycles. Its cover task reaches an offer
+       at each bound exactly.
+     - ``make formal`` (``tro_replay_buffer`` bounded,
+       ``tro_replay_buffer_fair`` prove and cover); the 14-cycle property
+       itself stays bounded at depth 11

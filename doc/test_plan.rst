@@ -59,7 +59,8 @@ planned, and its status changes as the tests land.
      - runs
      - Full-size and 4-entry units against a model of the specification's
        rules: ACK, NAK, timeout and path-down orders, events between paths,
-       flush, reads meeting copies, reset in mid-traffic
+       flush, reads meeting copies, reset in mid-traffic, and the order of
+       replay offers while lower entries are marked again (seed 8)
    * - Flit store bench (``flit_store``)
      - runs
      - Classification at the window edges, a group held full, wrap,
@@ -217,7 +218,8 @@ Unit tests
        a control flit after a lost one.
    * - Replay buffer
      - ACK, NAK and timeout on one entry, merged records in one cycle,
-       generation mismatch, replay on another path, marks across a restart
+       generation mismatch, replay on another path, marks across a restart,
+       an entry waiting while the entries offered before it are NAKed again
      - ``replay_buffer_cg``: ``dup_naks`` (two NAK records in one cycle)
        and ``down_merges`` (records merged with a path down). Gap: the
        other event pairs in one cycle and the last PSN entry kept for
@@ -1002,13 +1004,20 @@ box.
 
 PDR did not close these properties in 20 minutes, so they stand as bounded
 proofs from reset. ``make formal`` runs the bounded task, every property to
-depth 11, and the cover task to depth 10. ``make formal-deep`` runs the deep
-task, every property to depth 12. A depth of 11 holds a flit's send, a NAK,
+depth 11. ``make formal-deep`` runs the deep task, every property to depth
+12, and the cover task to depth 10. A depth of 11 holds a flit's send, a NAK,
 its mark, the request, a grant elsewhere, that path's ACK event and the
-reuse of the entry.
+reuse of the entry. The earliest mark lands in step 6, so the 14-cycle
+request bound is not reached at that depth. It is split in two: the lag
+from a mark at the ports to the mark in the data entry, at most 3 cycles and
+reached in full, and the wait from the data entry's mark to the request,
+which the offer proof below bounds without a depth.
 The cover task reaches a reuse after an ACK, free reports before and after
 reuse, replays on this path and elsewhere, marks by NAK, event, timeout,
 path down and standby, all four entries in use and a flush of live entries.
+Its cover of a mark lag of 3 cycles (``c_mark_lag``) was added later and the
+cover task has not been run since. A bounded run with the lag bound lowered
+to 2 fails at step 7, so the lag of 3 is reached within the bounded depth.
 
 .. list-table::
    :header-rows: 1
@@ -1042,6 +1051,13 @@ path down and standby, all four entries in use and a flush of live entries.
    * - ``a_sent_recorded``
      - A flit taken outside a restart gets the next PSN
      - Bounded, depth 12
+   * - ``a_mark_lag``
+     - A mark that the ports have made shows in the data entry within 3
+       cycles, unless the flit is ACKed or requested first
+     - Bounded, depth 12, reached
+   * - ``a_replay_fair``
+     - A marked entry is offered after at most 3 offers of other entries
+     - Bounded, depth 12; unbounded in the offer proof
 
 The first three properties together say that no flit is lost: its data entry
 is freed only by an ACK of one of its own transmissions with a matching
@@ -1067,11 +1083,44 @@ The proof assumes the following of its environment:
   traffic are idle or free.
 - The replay timer limit is 6 cycles, so timeouts fall within the depth.
 
+The offer proof (``tro_replay_buffer_fair``) takes the same buffer at 4
+data entries with no ACK records, free mark and ACK events from two other
+paths, timeouts and restarts, and reads the marks from the buffer's
+registers. It counts, for each marked entry that is not on offer, the
+offers of other entries taken and the cycles waited. Offers go round robin
+from the entry of the last offer, so an entry that waits is 1 to 4 entries
+ahead of it, and each offer of another entry moves the last offer closer.
+Two potentials, the count plus that distance plus one for an offer showing
+(at most 4), and the cycles plus what the distance and the grant wait still
+allow (at most 10), are asserted as well, and with them PDR closes the
+proof. The bound in offers needs no assumption on the grants; the bound in
+cycles holds while every request is granted within 2 cycles. The cover task
+reaches an offer at each bound exactly, at step 12 and step 15 from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Result
+   * - ``a_replay_fair``
+     - A marked entry is offered after at most 3 offers of other entries
+     - Proved
+   * - ``a_offer_wait``
+     - A marked entry is offered within 10 cycles of its mark, while every
+       request is granted within 2 cycles
+     - Proved
+   * - ``a_fair_potential``, ``a_wait_potential``
+     - The invariants that make the two bounds inductive
+     - Proved
+
 The checker of the replay buffer carries the same properties as concurrent
 assertions over every data entry, with all eight record and event ports, and
 they run in the replay buffer bench (32 and 4 entries) and in the top bench.
 There a wait for a replay request is not counted after a request has waited
-more than 2 cycles for its grant.
+more than 2 cycles for its grant, and the bound in offers is
+``REPLAY_ENTRIES`` - 1 (31 at full size).
 
 Known issues
 ------------

@@ -27,7 +27,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Hard fast-path decoder with its soft hold and escalation port | `rtl/path/tro_hard_decoder.v`, `tro_hd_*.v` | `dv/tb/hard_decoder`, `datapath_loop`, `top_link` |
 | Link receive: streamed store writes, flit check, receive window and NAK rule, pending blocks, piggybacked fields, the per-path event that restarts the silence timer | `rtl/path/tro_link_rx.v`, `tro_lrx_*.v` | `dv/tb/link_rx`, `top_link` |
 | Link transmit: back-to-back frames with control fill, three payload buffers that read the next flit a block ahead, cut-through reads, replay reads, headers, CRC | `rtl/path/tro_link_tx.v`, `tro_ltx_*.v` | `top_link` |
-| Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proof |
+| Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks offered in round robin, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proofs |
 | Escalation queue and soft flit check, which keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
 | Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link` (seed 98 for the credit loop at full load), formal proof |
@@ -57,7 +57,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Encoder latency | 2 cycles (budget) | 2 cycles | `make test` (`datapath_loop`) |
 | Soft decoding accuracy: fixed-point FER over the FER of a float decoder on unquantised line values, 10,000 blocks where that FER is near 1e-2 | at most 1.5 | 1.18 (unquantised float 0.0114, fixed 0.0134, seed 3, raw BER 0.0318); against a float decoder on the same 3-bit inputs 0.64 | `make accuracy` |
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
-| Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
+| Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles, a port's mark in the data entry within 3 cycles, a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`), not closed unbounded; depth 11 reaches the whole 3-cycle mark lag but not the 14-cycle bound. Replay offers: a marked entry offered after at most 3 offers of other entries, and within 10 cycles while every request is granted within 2, proved unbounded by PDR, each bound met exactly by the cover task in steps 12 and 15 from reset (`tro_replay_buffer_fair`, `make formal`) | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10 and M16 left the table because their lines are gone, and M33, M34 and M35 were drawn in their place | `make mutants` |
 | Line and branch coverage | 90% each | lines 99.1% (4,277 of 4,315), branches 98.8% (1,430 of 1,448), over 118 Verilator runs of 15 benches, by unit below; 314 of 319 covergroup bins hit, the other five listed in `dv/coverage_gaps` with their reasons | `make coverage` |
@@ -95,7 +95,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
 | Link receive (changed) | 40,565 | 0 | 6,010 | 29 ps | 90 ps |
 | Link transmit (changed) | 61,965 | 0 | 8,929 | 8 ps | 110 ps |
-| Replay buffer (changed) | 33,217 | 2 | 9,783 | 0 ps | 11 ps |
+| Replay buffer (changed) | 34,077 | 2 | 9,916 | 66 ps | 42.5 ps (0 ps and 10.9 ps before its round-robin offers and timing changes) |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
@@ -140,7 +140,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 | `make elab` | synthesis reads every unit and the whole top and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches, each applied to a copy of `rtl/` and run in the simulator; a bench with a `mutant_seeds` file runs only those seeds, and every bench first passes unchanged |
 | `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions`; and every bin of every bench's covergroups, each hit on some seed or listed with its reason in `dv/coverage_gaps` |
-| `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer, with the cover tasks of the first three |
+| `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer with its replay offers, with the cover tasks of the first three and of the replay offers |
 | `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 20 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
 | `make regress` | the top bench's mixed random test on the seeds of `dv/tb/top_link/regress_seeds` in both simulators (outside CI) |
 | `make throughput` | the top's throughput test over 100,000 cycles, in the simulator or with `THROUGHPUT_SIMULATOR=verilator` in Verilator (outside CI, about 15 minutes in the simulator) |
@@ -160,7 +160,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
-- Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
+- Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone now has 66 ps in the estimate and 42.5 ps in the timing report (`make build/synth/tro_replay_buffer.result`), up from 0 ps and 10.9 ps, but the whole block has not been synthesized again with it. Among the whole block's failing endpoints, on the tree before these changes, is the replay buffer's free report descriptor at -20.8 ps, behind the multipath scheduler's choice of the new flit that link transmit takes. The buffer now registers both candidate descriptors and applies that late choice after the registers, which only a new whole-block run can confirm.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
@@ -169,8 +169,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
-- The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof does not cover initialization, timeouts, unrouted flits or writers with more than one flit in flight. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
-- The replay buffer offers marked entries lowest index first, so from reasoning a higher entry can wait as long as lower ones keep being marked again. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
+- The formal proofs are bounded except the FIFO's, the arbiter's, the flit store's slot range and the replay buffer's offer proof. The flit store proof does not cover initialization, timeouts, unrouted flits or writers with more than one flit in flight. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its request bound of 14 cycles is not reached within its depth of 11, because the earliest mark lands in step 6. The bound is split: the lag from a mark at the ports to the mark in the data entry (3 cycles) is reached in full at that depth, and the wait from there to the request (3 offers of other entries, 10 cycles) is proved without a depth on the buffer's own marks, read from its registers. The 14-cycle property itself stays bounded and close to vacuous in the proof, and simulation checks it as well. The offer proof drives no ACK records and reads the marks from the data entries, so marks by NAK reach it only through the bounded task's mark lag. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
+- A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
 - Soft decoding accuracy assumes the PHY's reliability map of the interface specification (r = min(7, floor(6·abs(y)))), chosen by a sweep on the model (`dv/model/README.rst`). A PHY with another map keeps the decoders working but not this figure.
