@@ -128,8 +128,10 @@ task automatic closure_test(input int index);
     13: closure_replay_health();
     14: closure_replay_round_robin();
     15: closure_down_while_waking();
+`ifndef TRO_GATE_LEVEL
     16: closure_stale_restart_ack();
     17: closure_restart_after_answer();
+`endif
     18: closure_bundle_full_load();
     default: check(1'b0, $sformatf("no closure test %0d", index));
   endcase
@@ -1402,6 +1404,10 @@ endtask
 // so the path comes back through one more exchange at the partner, with
 // matching epochs and no further down.
 
+// Tests 8 and 9 read signals inside the block, which a flat netlist does
+// not have, so the gate-level run leaves them out
+`ifndef TRO_GATE_LEVEL
+
 // Control flits with RESTART_ACK that path 0 of the block has taken
 int closure_acks_heard = 0;
 always @(posedge clk)
@@ -1586,6 +1592,8 @@ task automatic closure_restart_after_answer();
 
   closure_back_after_release(downs_before, "restart after answer");
 endtask
+
+`endif  // TRO_GATE_LEVEL
 
 // Full load on four-path bundles
 
