@@ -296,10 +296,12 @@ $(BUILD)/eq/%.result: FORCE
 	  $(EQ_UNIT) $(SYN_TOP_$*) $(BUILD)/eq/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
 
 # Benches on the synthesized netlists of their units, from X, outside CI.
-# Each run first synthesizes the units it needs again.
+# Each run first synthesizes the units it needs again, unless syn/gls.mk is
+# given a netlist.
 include syn/gls.mk
 GLS_TIMEOUT ?= 1800
-GLS_RESULTS := $(foreach bench,$(GLS_BENCHES),$(foreach seed,$(call bench_seeds,$(bench)),$(BUILD)/gls/$(bench)/$(seed).result))
+gls_seeds = $(or $(GLS_SEEDS_$(1)),$(call bench_seeds,$(1)))
+GLS_RESULTS := $(foreach bench,$(GLS_BENCHES),$(foreach seed,$(call gls_seeds,$(bench)),$(BUILD)/gls/$(bench)/$(seed).result))
 gls_bench = $(word 1,$(subst /, ,$(1)))
 gls_seed = $(word 2,$(subst /, ,$(1)))
 gls_units = $(GLS_UNITS_$(call gls_bench,$(1)))
@@ -307,10 +309,12 @@ gls_units = $(GLS_UNITS_$(call gls_bench,$(1)))
 gls: $(GLS_RESULTS)
 	@$(PYTHON) scripts/summarize --label gls $(GLS_RESULTS)
 
-$(BUILD)/gls/%.result: $$(foreach unit,$$(call gls_units,$$*),$(BUILD)/synth/$$(unit).result) FORCE
-	@scripts/check --key gls:$(call gls_bench,$*):$(call gls_seed,$*) --out $@ --timeout $(GLS_TIMEOUT) -- \
+$(BUILD)/gls/%.result: $$(foreach unit,$$(call gls_units,$$*),$$(call gls_synth,$$(unit))) FORCE
+	@scripts/check --key gls:$(call gls_bench,$*):$(call gls_seed,$*) --out $@ \
+	  --timeout $(or $(GLS_TIMEOUT_$(call gls_bench,$*)),$(GLS_TIMEOUT)) -- \
 	  $(GLS_RUN) --bench $(call gls_bench,$*) --seed $(call gls_seed,$*) --out $(BUILD)/gls/$* \
-	  $(foreach unit,$(call gls_units,$*),--netlist $(unit)=$(BUILD)/synth/$(unit)/netlist.v \
+	  $(addprefix --define ,$(GLS_DEFINES)) \
+	  $(foreach unit,$(call gls_units,$*),--netlist $(unit)=$(call gls_netlist,$(unit)) \
 	    --known "$(unit)=$(GLS_KNOWN_$(unit))" --fields "$(unit)=$(GLS_FIELDS_$(unit))")
 
 # Layout of each unit of pnr/units.mk, one at a time, and the proof of its
