@@ -307,7 +307,7 @@ gls_seed = $(word 2,$(subst /, ,$(1)))
 gls_units = $(GLS_UNITS_$(call gls_bench,$(1)))
 
 gls: $(GLS_RESULTS)
-	@$(PYTHON) scripts/summarize --label gls $(GLS_RESULTS)
+	@$(PYTHON) scripts/summarize --label gls --known $(KNOWN_FAILURES) $(GLS_RESULTS)
 
 $(BUILD)/gls/%.result: $$(foreach unit,$$(call gls_units,$$*),$$(call gls_synth,$$(unit))) FORCE
 	@scripts/check --key gls:$(call gls_bench,$*):$(call gls_seed,$*) --out $@ \

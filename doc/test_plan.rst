@@ -134,6 +134,12 @@ planned, and its status changes as the tests land.
      - FIFO, arbiter, flit store at 16 slots and a window of 4, replay
        buffer at 4 data entries (``make formal``), and the deeper bounded
        tasks outside CI (``make formal-deep``)
+   * - Gate-level runs (``make gls``)
+     - runs outside CI
+     - Hard decoder and datapath loop benches on their units' netlists, and
+       the top bench's smoke test on the whole block's netlist, each from
+       unknown register and RAM values. The whole block's run has not
+       completed (see Known issues in the README).
    * - Mutation table
      - runs
      - Rows of the common cells, adapter, encoder, hard decoder, register
@@ -1072,6 +1078,63 @@ assertions over every data entry, with all eight record and event ports, and
 they run in the replay buffer bench (32 and 4 entries) and in the top bench.
 There a wait for a replay request is not counted after a request has waited
 more than 2 cycles for its grant.
+
+Gate-level tests
+----------------
+
+``make gls`` runs benches on synthesized netlists in place of their RTL,
+outside CI. The simulator takes the kit's cell models without their timing
+and the macro models of ``dv/macros``, and every register and RAM word starts
+unknown, so the run also shows that reset alone brings the netlist to known
+outputs. A generated monitor is bound to each netlist. From the first cycle
+after reset it counts the cycles in which a control output is unknown, and
+the transfers whose fields are unknown while their valid is high. Where the
+valid is a vector, each bit gates its own slice of the field (bit 2 of
+``m_tx_valid`` gates ``m_tx_data[1535:1024]``). A run passes when the bench
+passes, the monitor has checked cycles and at least one transfer of each
+valid, and it has counted no unknown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 12 24 24
+
+   * - Bench
+     - Netlists
+     - Seeds
+     - Known on every cycle
+     - Known while valid
+   * - ``hard_decoder``
+     - receive adapter, hard decoder
+     - all
+     - valids, aborts, requests, lock and deskew flags
+     - beats, data, reliabilities, verdicts, tags, arrivals
+   * - ``datapath_loop``
+     - encoder, receive adapter, hard decoder
+     - all
+     - as above, and the encoder's ``s_frame_ready`` and ``m_tx_valid``
+     - as above, and the encoder's ``m_tx_data``
+   * - ``top_link``
+     - the whole block (``tro_top``)
+     - 1
+     - ``m_tx_valid``, ``phy_pwr_req``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``irq``
+     - ``s_apb_prdata`` with ``s_apb_pready``, each path's ``m_tx_data``
+       with its bit of ``m_tx_valid``
+
+Seed 1 of the top bench is the smoke test. Two paths of bundle 0 come up,
+carry traffic for 4,000 cycles and drain, and the scoreboard and the block's
+flit counters check every flit (in the RTL the links are up at cycle 2,109
+and 1,003 flits are delivered). The other seeds of the top bench are not run
+at gate level.
+
+A checker whose bind connects anything other than the netlist's ports is
+left out, because a flat netlist keeps nothing else. On the whole block this
+leaves out the top checker, and the unit checkers and the soft commit
+monitors find no module to bind to, so the top bench checks the netlist only
+at its ports and through its scoreboard. The closure tests 8 and 9 (seeds 96
+and 97) read signals inside the block. They are compiled only when
+``TRO_GATE_LEVEL`` is not defined, which only the gate-level run defines, so
+at gate level those two seeds fail as tests that do not exist.
 
 Known issues
 ------------
