@@ -21,7 +21,7 @@ gls_synth = $(if $(GLS_NETLIST_$(1)),,$(BUILD)/synth/$(1).result)
 GLS_DEFINES := TRO_GATE_LEVEL
 
 # Wall-clock limit of one run in seconds, where a bench needs its own
-GLS_TIMEOUT_top_link := 5400
+GLS_TIMEOUT_top_link := 3600
 
 # Control outputs are known on every cycle after reset. A field needs to be
 # known only while the valid before the colon is high, because the fields
