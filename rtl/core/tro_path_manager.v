@@ -191,6 +191,44 @@ module tro_path_manager #(
   wire [BUNDLES-1:0] wake_demand;
   wire [PATHS-1:0] park_flag;
 
+  // Registered copy of every path's bundle and position. Software changes
+  // them only while the path is DOWN, so the copy is never late for a path
+  // that is up, and it keeps the configuration decode off the state
+  // machines. Outputs registered here follow the configuration itself.
+  reg [PATHS*`TRO_BUNDLE_ID_W-1:0] path_bundle_reg;
+  reg [PATHS*`TRO_POSITION_W-1:0] path_position_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      path_bundle_reg   <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
+      path_position_reg <= {(PATHS * `TRO_POSITION_W) {1'b0}};
+    end else begin
+      path_bundle_reg   <= cfg_path_bundle;
+      path_position_reg <= cfg_path_position;
+    end
+  end
+
+  // Registered copy of the time limits, so that their compares start from
+  // a register. A new limit thus applies one cycle after the write. Until
+  // the first copy after reset they read as the largest value, which only
+  // delays a limit of zero by that cycle.
+  reg [19:0] power_timeout_reg;
+  reg [19:0] wake_timeout_reg;
+  reg [19:0] holdoff_reg;
+  reg [19:0] drain_limit_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_timeout_reg <= {20{1'b1}};
+      wake_timeout_reg  <= {20{1'b1}};
+      holdoff_reg       <= {20{1'b1}};
+      drain_limit_reg   <= {20{1'b1}};
+    end else begin
+      power_timeout_reg <= cfg_power_timeout;
+      wake_timeout_reg  <= cfg_wake_timeout;
+      holdoff_reg       <= cfg_holdoff;
+      drain_limit_reg   <= cfg_drain_limit;
+    end
+  end
+
   tro_pm_health #(
       .PATHS  (PATHS),
       .BUNDLES(BUNDLES)
@@ -198,8 +236,8 @@ module tro_path_manager #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_path_enable      (cfg_path_enable),
-      .cfg_path_bundle      (cfg_path_bundle),
-      .cfg_path_position    (cfg_path_position),
+      .cfg_path_bundle      (path_bundle_reg),
+      .cfg_path_position    (path_position_reg),
       .cfg_health_shift     (cfg_health_shift),
       .cfg_escalate_weight  (cfg_escalate_weight),
       .cfg_nak_weight       (cfg_nak_weight),
@@ -233,8 +271,8 @@ module tro_path_manager #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_path_enable  (cfg_path_enable),
-      .cfg_path_bundle  (cfg_path_bundle),
-      .cfg_path_position(cfg_path_position),
+      .cfg_path_bundle  (path_bundle_reg),
+      .cfg_path_position(path_position_reg),
       .cfg_leader       (cfg_leader),
       .cfg_low_load     (cfg_low_load),
       .cfg_high_load    (cfg_high_load),
@@ -259,30 +297,32 @@ module tro_path_manager #(
       .PATHS  (PATHS),
       .BUNDLES(BUNDLES)
   ) link_state (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_path_enable  (cfg_path_enable),
-      .cfg_path_bundle  (cfg_path_bundle),
-      .cfg_path_position(cfg_path_position),
-      .own_park         (park_flag),
-      .own_tx_state     (own_tx_state),
-      .own_restart      (restart_flag),
-      .own_init         (requesting),
-      .word_out         (bundle_word),
-      .ls_valid         (ls_valid),
-      .ls_word          (ls_word),
-      .requesting       (requesting),
-      .credit_take      (credit_take),
-      .partner_park     (view_park),
-      .partner_tx_state (view_tx_state),
-      .partner_restart  (view_restart),
-      .newest           (newest)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_path_enable (cfg_path_enable),
+      .path_bundle     (path_bundle_reg),
+      .path_position   (path_position_reg),
+      .own_park        (park_flag),
+      .own_tx_state    (own_tx_state),
+      .own_restart     (restart_flag),
+      .own_init        (requesting),
+      .word_out        (bundle_word),
+      .ls_valid        (ls_valid),
+      .ls_word         (ls_word),
+      .requesting      (requesting),
+      .credit_take     (credit_take),
+      .partner_park    (view_park),
+      .partner_tx_state(view_tx_state),
+      .partner_restart (view_restart),
+      .newest          (newest)
   );
 
   generate
     for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_control
-      wire [`TRO_BUNDLE_ID_W-1:0] bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
-      wire [`TRO_POSITION_W-1:0] position = cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+      wire [`TRO_BUNDLE_ID_W-1:0] bundle = path_bundle_reg[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      wire [`TRO_POSITION_W-1:0] position = path_position_reg[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+      wire [`TRO_BUNDLE_ID_W-1:0] cfg_bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      wire [`TRO_POSITION_W-1:0] cfg_position = cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
       /* verilator lint_off UNUSEDSIGNAL */
       wire [`TRO_SLOT_W-1:0] ctl = ctl_info_in[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
       /* verilator lint_on UNUSEDSIGNAL */
@@ -314,8 +354,8 @@ module tro_path_manager #(
       wire [`TRO_PSTATE_W-1:0] usable_state = flagged ? `TRO_PSTATE_DEGRADED : `TRO_PSTATE_ACTIVE;
 
       // Timers
-      wire holdoff_done = phase_timer_reg >= cfg_holdoff;
-      wire wake_expired = waking && phase_timer_reg >= cfg_wake_timeout;
+      wire holdoff_done = phase_timer_reg >= holdoff_reg;
+      wire wake_expired = waking && phase_timer_reg >= wake_timeout_reg;
 
       // Power handshake, restart exchange and receive silence
       wire rise_expired;
@@ -347,7 +387,7 @@ module tro_path_manager #(
       tro_pm_restart restart (
           .clk              (clk),
           .rst_n            (rst_n),
-          .cfg_power_timeout(cfg_power_timeout),
+          .cfg_power_timeout(power_timeout_reg),
           .cfg_silence_limit(cfg_silence_limit),
           .bundle           (bundle),
           .position         (position),
@@ -393,7 +433,7 @@ module tro_path_manager #(
       wire partner_drained = view_index_park && view_index_tx_state == `TRO_TX_DRAINED;
       wire park_now = draining && drained_reg && partner_drained
                 && (newer_word || drained_time_reg >= PARK_GUARD);
-      wire drain_expired = phase_timer_reg >= cfg_drain_limit;
+      wire drain_expired = phase_timer_reg >= drain_limit_reg;
       wire drain_cancel = drain_expired || wake_demand[bundle] || wake_all[bundle]
                 || wake_req[gp] || (partner_parked_reg && !view_index_park);
       wire empty_now = window_empty[gp] && entries_free[gp] && phase_timer_reg >= DRAIN_SETTLE;
@@ -439,7 +479,7 @@ module tro_path_manager #(
           end
           record_distance = record[`TRO_REC_BASE] - acked_base_reg;
           if (record_valid
-                        && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
+                        && path_bundle_reg[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
                         && record[`TRO_REC_EPOCH] == tx_epoch_now
                         && record_distance != {PSN_W{1'b0}}) begin
             record_moved = 1'b1;
@@ -601,7 +641,7 @@ module tro_path_manager #(
           end
 
           down_reg <= next_down;
-          credit_load_reg <= ctl_valid[gp] && ctl[`TRO_CTL_INIT_ACK] && requesting[bundle];
+          credit_load_reg <= ctl_valid[gp] && ctl[`TRO_CTL_INIT_ACK] && requesting[cfg_bundle];
           clock_enable_reg <= !(next_standby && standby && phase_timer_reg >= GATE_DELAY
                         && !pending[gp]);
           if (next_active) begin
@@ -612,13 +652,14 @@ module tro_path_manager #(
             weight_reg <= {`TRO_WEIGHT_W{1'b0}};
           end
           tx_state_reg <= tx_state_next;
-          partner_tx_state_reg <= view_tx_state[{bundle, position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
-          partner_park_reg <= view_park[{bundle, position}];
-          word_out_reg <= bundle_word[bundle*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
-          info_bundle_reg <= bundle;
-          info_position_reg <= position;
-          init_req_reg <= requesting[bundle];
-          init_ack_reg <= answering[bundle];
+          partner_tx_state_reg <=
+              view_tx_state[{cfg_bundle, cfg_position}*`TRO_TX_STATE_W+:`TRO_TX_STATE_W];
+          partner_park_reg <= view_park[{cfg_bundle, cfg_position}];
+          word_out_reg <= bundle_word[cfg_bundle*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+          info_bundle_reg <= cfg_bundle;
+          info_position_reg <= cfg_position;
+          init_req_reg <= requesting[cfg_bundle];
+          init_ack_reg <= answering[cfg_bundle];
           ev_down_reg <= next_down && !down;
         end
       end
@@ -681,8 +722,8 @@ module tro_path_manager #(
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_path_enable        (cfg_path_enable),
-      .cfg_path_bundle        (cfg_path_bundle),
-      .cfg_path_position      (cfg_path_position),
+      .cfg_path_bundle        (path_bundle_reg),
+      .cfg_path_position      (path_position_reg),
       .cfg_bundle_timeout     (cfg_bundle_timeout),
       .usable                 (usable),
       .waking                 (in_waking),

@@ -13,10 +13,10 @@ module tro_pm_link_state #(
     input wire clk,
     input wire rst_n,
 
-    // Configuration
+    // Configuration, bundle and position as a registered copy
     input wire [                 PATHS-1:0] cfg_path_enable,
-    input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
-    input wire [ PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
+    input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] path_bundle,
+    input wire [ PATHS*`TRO_POSITION_W-1:0] path_position,
 
     // Own view of every path and bundle
     input  wire [                    PATHS-1:0] own_park,
@@ -48,6 +48,7 @@ module tro_pm_link_state #(
   integer q;
   integer b;
   integer k;
+  integer f;
 
   // Newer-or-equal of two change counters: the modular distance lies in
   // the lower half of the counter space
@@ -61,6 +62,50 @@ module tro_pm_link_state #(
     end
   endfunction
 
+  // Boolean product of two maps between paths: row i of the result holds
+  // every path that the second map reaches from a path the first reaches
+  // from i
+  function [PATHS*PATHS-1:0] compose;
+    input [PATHS*PATHS-1:0] first_map;
+    input [PATHS*PATHS-1:0] second_map;
+    integer i;
+    integer j;
+    integer m;
+    begin
+      compose = {(PATHS * PATHS) {1'b0}};
+      for (i = 0; i < PATHS; i = i + 1) begin
+        for (j = 0; j < PATHS; j = j + 1) begin
+          for (m = 0; m < PATHS; m = m + 1) begin
+            if (first_map[i*PATHS+m] && second_map[m*PATHS+j]) begin
+              compose[i*PATHS+j] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Path at each bundle position, decoded into a register so that the
+  // fields below see no configuration decode. The own word thus follows a
+  // configuration change a cycle later, which its 16-cycle hold hides.
+  localparam OWNERS = BUNDLES * `TRO_POSITIONS;
+  reg [OWNERS*PATHS-1:0] owner_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_reg <= {(OWNERS * PATHS) {1'b0}};
+    end else begin
+      for (b = 0; b < BUNDLES; b = b + 1) begin
+        for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
+          for (p = 0; p < PATHS; p = p + 1) begin
+            owner_reg[(b*`TRO_POSITIONS+k)*PATHS+p] <= cfg_path_enable[p]
+                && path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == b[`TRO_BUNDLE_ID_W-1:0]
+                && path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W] == k[`TRO_POSITION_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
   // Own word fields wanted this cycle
   reg [BUNDLES*FIELDS_W-1:0] wanted_fields;
   always @* begin
@@ -68,9 +113,7 @@ module tro_pm_link_state #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
         for (p = 0; p < PATHS; p = p + 1) begin
-          if (cfg_path_enable[p]
-                        && cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == b[`TRO_BUNDLE_ID_W-1:0]
-                        && cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W] == k[`TRO_POSITION_W-1:0]) begin
+          if (owner_reg[(b*`TRO_POSITIONS+k)*PATHS+p]) begin
             wanted_fields[b*FIELDS_W+k*`TRO_LS_PATH_W+:`TRO_LS_PATH_W] = {
               own_restart[p], own_tx_state[p*`TRO_TX_STATE_W+:`TRO_TX_STATE_W], own_park[p]
             };
@@ -120,21 +163,12 @@ module tro_pm_link_state #(
     end
   endgenerate
 
-  // Received words use a registered copy of the configuration, which
-  // takes the configuration decode off the path-order chain. A path takes
-  // a new bundle or position only while it is DOWN and receives nothing,
-  // so the copy is never late for a word.
-  reg [PATHS*`TRO_BUNDLE_ID_W-1:0] rx_bundle;
-  reg [ PATHS*`TRO_POSITION_W-1:0] rx_position;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rx_bundle   <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
-      rx_position <= {(PATHS * `TRO_POSITION_W) {1'b0}};
-    end else begin
-      rx_bundle   <= cfg_path_bundle;
-      rx_position <= cfg_path_position;
-    end
-  end
+  // Received words use the registered copy of the configuration, which
+  // keeps the configuration decode off the path-order logic. A path takes a
+  // new bundle or position only while it is DOWN and receives nothing, so
+  // the copy is never late for a word.
+  wire [PATHS*`TRO_BUNDLE_ID_W-1:0] rx_bundle = path_bundle;
+  wire [PATHS*`TRO_POSITION_W-1:0] rx_position = path_position;
 
   // Received word fields
   reg [PATHS*COUNT_W-1:0] rx_counter;
@@ -150,74 +184,157 @@ module tro_pm_link_state #(
     end
   end
 
-  // Comparisons done side by side: each word against the registered newest
-  // counter of its bundle and against every lower path's word, so the
-  // path-order chain below only selects among ready results
+  // Compares, all side by side: each word against the newest counter of
+  // every bundle and against every lower path's word. The word's own bundle
+  // picks one result afterwards, which keeps the bundle decode and an
+  // eight-bit multiplexer off the loop through newest_reg.
   reg [BUNDLES*COUNT_W-1:0] newest_reg;
   reg [PATHS-1:0] ge_newest;
   reg [PATHS*PATHS-1:0] ge_pair;
-  reg [PATHS*PATHS-1:0] same_bundle_next;
   reg [PATHS*PATHS-1:0] same_bundle;
   always @* begin
     ge_pair = {(PATHS * PATHS) {1'b0}};
-    same_bundle_next = {(PATHS * PATHS) {1'b0}};
+    same_bundle = {(PATHS * PATHS) {1'b0}};
     for (p = 0; p < PATHS; p = p + 1) begin
-      ge_newest[p] = newer_or_equal(
-        rx_counter[p*COUNT_W+:COUNT_W],
-        newest_reg[rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]*COUNT_W+:COUNT_W]
-      );
+      ge_newest[p] = 1'b0;
+      for (b = 0; b < BUNDLES; b = b + 1) begin
+        if (rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == b[`TRO_BUNDLE_ID_W-1:0]
+            && newer_or_equal(
+                rx_counter[p*COUNT_W+:COUNT_W], newest_reg[b*COUNT_W+:COUNT_W]
+            )) begin
+          ge_newest[p] = 1'b1;
+        end
+      end
       for (q = 0; q < p; q = q + 1) begin
         ge_pair[p*PATHS+q] =
             newer_or_equal(rx_counter[p*COUNT_W+:COUNT_W], rx_counter[q*COUNT_W+:COUNT_W]);
-        same_bundle_next[p*PATHS+q] =
-                    cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
-                    == cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+        same_bundle[p*PATHS+q] = rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
+            == rx_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      same_bundle <= {(PATHS * PATHS) {1'b0}};
-    end else begin
-      same_bundle <= same_bundle_next;
+  // Path order as a list. Once the word of path f is applied, the next word
+  // applied in its bundle is the first higher one that is forced or newer
+  // than or equal to f's, whatever the newest counter was. So the successor
+  // of every word (step, itself at the end of its list) and the words each
+  // list reaches come from the received words alone, and the newest counter
+  // only picks where its bundle's list starts. This keeps the eight-step
+  // path-order chain off the loop through newest_reg.
+  reg [PATHS*PATHS-1:0] follows;
+  reg [PATHS*PATHS-1:0] step;
+  reg [PATHS*PATHS-1:0] adjacent;
+  reg [PATHS*PATHS-1:0] reach_one;
+  reg found;
+  always @* begin
+    follows   = {(PATHS * PATHS) {1'b0}};
+    step      = {(PATHS * PATHS) {1'b0}};
+    adjacent  = {(PATHS * PATHS) {1'b0}};
+    reach_one = {(PATHS * PATHS) {1'b0}};
+    for (f = 0; f < PATHS; f = f + 1) begin
+      found = 1'b0;
+      for (p = f + 1; p < PATHS; p = p + 1) begin
+        follows[f*PATHS+p] = ls_valid[p] && same_bundle[p*PATHS+f]
+            && (rx_forced[p] || ge_pair[p*PATHS+f]);
+        adjacent[f*PATHS+p] = !found;
+        step[f*PATHS+p] = follows[f*PATHS+p] && !found;
+        reach_one[f*PATHS+p] = step[f*PATHS+p];
+        found = found || follows[f*PATHS+p];
+      end
+      step[f*PATHS+f] = !found;
+      reach_one[f*PATHS+f] = 1'b1;
     end
   end
 
-  // Path-order chain
-  reg [PATHS-1:0] applied;
-  reg [PATHS-1:0] take;
-  reg ge_before;
+  // Words each list reaches, by doubling the reach of one step. Only an
+  // enabled path that is not DOWN receives words, and a bundle has at most
+  // four enabled paths, so a list takes at most three steps and two
+  // doublings cover it.
+  wire [PATHS*PATHS-1:0] reach_two = compose(reach_one, reach_one);
+  wire [PATHS*PATHS-1:0] reach = compose(reach_two, reach_two);
+
+  // Start of each bundle's list: the lowest word that is forced or newer
+  // than or equal to the newest counter
+  reg [PATHS-1:0] hit;
+  reg [PATHS-1:0] first;
   always @* begin
-    applied = {PATHS{1'b0}};
-    take = {PATHS{1'b0}};
     for (p = 0; p < PATHS; p = p + 1) begin
-      ge_before = ge_newest[p];
+      hit[p] = ls_valid[p] && (rx_forced[p] || ge_newest[p]);
+    end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      first[p] = hit[p];
       for (q = 0; q < p; q = q + 1) begin
-        if (same_bundle[p*PATHS+q] && applied[q]) begin
-          ge_before = ge_pair[p*PATHS+q];
+        if (hit[q] && same_bundle[p*PATHS+q]) begin
+          first[p] = 1'b0;
         end
       end
-      applied[p] = ls_valid[p] && (rx_forced[p] || ge_before);
-      take[p] = ls_valid[p] && ge_before
-                && !requesting[rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]];
     end
   end
 
-  // Last applied word of each bundle
+  // Applied words and credit qualification. A word's credit is judged
+  // against the last word applied below it in its bundle, or against the
+  // newest counter when there is none.
+  reg [PATHS-1:0] applied;
+  reg [PATHS-1:0] started_below;
+  reg [PATHS-1:0] ge_before;
+  reg [PATHS-1:0] take;
+  always @* begin
+    for (p = 0; p < PATHS; p = p + 1) begin
+      applied[p] = 1'b0;
+      for (f = 0; f <= p; f = f + 1) begin
+        if (first[f] && reach[f*PATHS+p]) begin
+          applied[p] = 1'b1;
+        end
+      end
+    end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      started_below[p] = 1'b0;
+      ge_before[p] = 1'b0;
+      for (q = 0; q < p; q = q + 1) begin
+        if (first[q] && same_bundle[p*PATHS+q]) begin
+          started_below[p] = 1'b1;
+        end
+        if (applied[q] && same_bundle[p*PATHS+q] && adjacent[q*PATHS+p] && ge_pair[p*PATHS+q]) begin
+          ge_before[p] = 1'b1;
+        end
+      end
+      if (!started_below[p]) begin
+        ge_before[p] = ge_newest[p];
+      end
+      take[p] = ls_valid[p] && ge_before[p]
+          && !requesting[rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]];
+    end
+  end
+
+  // Last applied word of each bundle, the end of the list from its start
   reg [ BUNDLES*COUNT_W-1:0] newest_next;
   reg [BUNDLES*FIELDS_W-1:0] view_next;
   reg [BUNDLES*FIELDS_W-1:0] view_reg;
+  reg [           PATHS-1:0] last_applied;
+  reg [         BUNDLES-1:0] started;
+  reg [ BUNDLES*COUNT_W-1:0] last_counter;
+  reg [BUNDLES*FIELDS_W-1:0] last_fields;
   always @* begin
-    newest_next = newest_reg;
-    view_next   = view_reg;
+    started = {BUNDLES{1'b0}};
+    last_counter = {(BUNDLES * COUNT_W) {1'b0}};
+    last_fields = {(BUNDLES * FIELDS_W) {1'b0}};
+    for (p = 0; p < PATHS; p = p + 1) begin
+      last_applied[p] = applied[p] && step[p*PATHS+p];
+    end
     for (b = 0; b < BUNDLES; b = b + 1) begin
       for (p = 0; p < PATHS; p = p + 1) begin
-        if (applied[p] && rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == b[`TRO_BUNDLE_ID_W-1:0]) begin
-          newest_next[b*COUNT_W+:COUNT_W] = rx_counter[p*COUNT_W+:COUNT_W];
-          view_next[b*FIELDS_W+:FIELDS_W] = ls_word[p*`TRO_LINK_STATE_W+:FIELDS_W];
+        if (last_applied[p] && rx_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == b[`TRO_BUNDLE_ID_W-1:0]) begin
+          started[b] = 1'b1;
+          last_counter[b*COUNT_W+:COUNT_W] = last_counter[b*COUNT_W+:COUNT_W]
+              | rx_counter[p*COUNT_W+:COUNT_W];
+          last_fields[b*FIELDS_W+:FIELDS_W] = last_fields[b*FIELDS_W+:FIELDS_W]
+              | ls_word[p*`TRO_LINK_STATE_W+:FIELDS_W];
         end
       end
+      newest_next[b*COUNT_W+:COUNT_W] = started[b] ? last_counter[b*COUNT_W+:COUNT_W]
+          : newest_reg[b*COUNT_W+:COUNT_W];
+      view_next[b*FIELDS_W+:FIELDS_W] = started[b] ? last_fields[b*FIELDS_W+:FIELDS_W]
+          : view_reg[b*FIELDS_W+:FIELDS_W];
     end
   end
 
