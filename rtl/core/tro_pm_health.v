@@ -54,6 +54,8 @@ module tro_pm_health #(
   localparam [SUM_W:0] H_MAX = {{(SUM_W - H_W + 1) {1'b0}}, {H_W{1'b1}}};
   localparam HOLD_W = 20;
   localparam COUNT_W = 4;
+  localparam LOW_W = 10;
+  localparam HIGH_W = SUM_W - LOW_W;
 
   genvar gp;
   generate
@@ -71,21 +73,30 @@ module tro_pm_health #(
       reg down_reg;
 
       // Weights of this cycle's events
-      wire [SUM_W-1:0] nak_add = nak_event[gp] ? {{(SUM_W - 8) {1'b0}}, cfg_nak_weight} : {SUM_W{1'b0}};
-      wire [SUM_W-1:0] timeout_add = timeout_event[gp]
-                ? {{(SUM_W - 8) {1'b0}}, cfg_timeout_weight} : {SUM_W{1'b0}};
-      wire [SUM_W-1:0] escalate_add = verdict_escalate[gp]
-                ? {{(SUM_W - 8) {1'b0}}, cfg_escalate_weight} : {SUM_W{1'b0}};
-      wire [SUM_W-1:0] corrected_add = {
-        {(SUM_W - `TRO_CORRECTED_W) {1'b0}},
+      wire [LOW_W:0] nak_add = nak_event[gp] ? {{(LOW_W - 7) {1'b0}}, cfg_nak_weight} : {(LOW_W + 1) {1'b0}};
+      wire [LOW_W:0] timeout_add = timeout_event[gp] ? {{(LOW_W - 7) {1'b0}}, cfg_timeout_weight} : {(LOW_W + 1) {1'b0}};
+      wire [LOW_W:0] escalate_add = verdict_escalate[gp] ? {{(LOW_W - 7) {1'b0}}, cfg_escalate_weight} : {(LOW_W + 1) {1'b0}};
+      wire [LOW_W:0] corrected_add = {
+        {(LOW_W + 1 - `TRO_CORRECTED_W) {1'b0}},
         verdict_corrected[gp*`TRO_CORRECTED_W+:`TRO_CORRECTED_W]
       };
 
-      // Pending sum of the events, saturating
-      wire [SUM_W+1:0] events_sum = {2'b00, pending_reg} + {2'b00, nak_add} + {2'b00, timeout_add};
-      wire [SUM_W-1:0] events = |events_sum[SUM_W+1:SUM_W] ? SUM_MAX : events_sum[SUM_W-1:0];
-      wire [SUM_W+1:0] sample_sum = {2'b00, events} + {2'b00, escalate_add} + {2'b00, corrected_add};
-      wire [SUM_W-1:0] sample = |sample_sum[SUM_W+1:SUM_W] ? SUM_MAX : sample_sum[SUM_W-1:0];
+      // Pending sum and sample, saturating. The weights of one cycle add up
+      // to less than 2^LOW_W, so they are added to the low bits of the
+      // pending sum alone, and the carry picks the high bits or their
+      // increment, both formed from the register. Every term is positive, so
+      // one saturation of the whole sample equals saturating the events
+      // first.
+      wire [HIGH_W-1:0] pending_high = pending_reg[SUM_W-1:LOW_W];
+      wire [HIGH_W-1:0] pending_high_up = pending_high + 1'b1;
+      wire pending_high_full = &pending_high;
+      wire [LOW_W:0] pending_low = {1'b0, pending_reg[LOW_W-1:0]};
+      wire [LOW_W:0] events_low = pending_low + nak_add + timeout_add;
+      wire [LOW_W:0] sample_low = pending_low + nak_add + timeout_add + escalate_add + corrected_add;
+      wire [SUM_W-1:0] events = !events_low[LOW_W] ? {pending_high, events_low[LOW_W-1:0]}
+          : pending_high_full ? SUM_MAX : {pending_high_up, events_low[LOW_W-1:0]};
+      wire [SUM_W-1:0] sample = !sample_low[LOW_W] ? {pending_high, sample_low[LOW_W-1:0]}
+          : pending_high_full ? SUM_MAX : {pending_high_up, sample_low[LOW_W-1:0]};
 
       // EWMA step on the registered sample. The decay is formed over two
       // registered stages, the shift and then the subtraction, which is
