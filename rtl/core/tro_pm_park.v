@@ -188,11 +188,25 @@ module tro_pm_park #(
         end
       end
 
+      // Two or more usable paths, from pairs rather than the count, which
+      // keeps the adder off the path to the drain choice
+      reg two_usable;
+      always @* begin
+        two_usable = 1'b0;
+        for (p = 0; p < PATHS; p = p + 1) begin
+          for (q = p + 1; q < PATHS; q = q + 1) begin
+            if (usable_members[p] && usable_members[q]) begin
+              two_usable = 1'b1;
+            end
+          end
+        end
+      end
+
       // The leader needs two usable paths, so one always stays up
       assign pick_ok[gb] = cfg_leader[gb] && low_run_reg >= cfg_park_hold && !pick_reg
-                && usable_count_reg >= 3'd2 && usable_count >= 3'd2 && !any_draining
+                && usable_count_reg >= 3'd2 && two_usable && !any_draining
                 && !any_waking && !demand;
-      assign agree_ok[gb] = !cfg_leader[gb] && !high_reg && usable_count >= 3'd2 && !any_draining;
+      assign agree_ok[gb] = !cfg_leader[gb] && !high_reg && two_usable && !any_draining;
       assign wake_ok[gb] = demand && !any_waking && any_standby;
       assign wake_demand[gb] = demand;
       assign member_of[gb*PATHS+:PATHS] = member;
@@ -200,19 +214,19 @@ module tro_pm_park #(
     end
   endgenerate
 
-  // Choices per path
+  // Choices per path. The follower agrees on the lowest path of a bundle
+  // that may agree, found by priority rather than through the paths in turn.
   reg [PATHS-1:0] pick;
+  reg [PATHS-1:0] agree_ready;
   reg [PATHS-1:0] agree;
   reg [PATHS-1:0] wake;
-  reg [PATHS-1:0] agreed_lower;
   reg [`TRO_BUNDLE_ID_W-1:0] bundle_p;
   always @* begin
-    agreed_lower = {PATHS{1'b0}};
     for (p = 0; p < PATHS; p = p + 1) begin
       bundle_p = cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
       pick[p] = cfg_path_enable[p] && usable[p] && pick_ok[bundle_p];
       wake[p] = cfg_path_enable[p] && standby[p] && wake_ok[bundle_p];
-      agree[p] = cfg_path_enable[p] && usable[p] && view_park[p] && armed_reg[p]
+      agree_ready[p] = cfg_path_enable[p] && usable[p] && view_park[p] && armed_reg[p]
                 && agree_ok[bundle_p];
       for (q = 0; q < PATHS; q = q + 1) begin
         if (q != p && member_of[bundle_p*PATHS+q]) begin
@@ -222,12 +236,17 @@ module tro_pm_park #(
           if (standby[q] && !better_reg[p*PATHS+q]) begin
             wake[p] = 1'b0;
           end
-          if (q < p && agreed_lower[q]) begin
-            agree[p] = 1'b0;
-          end
         end
       end
-      agreed_lower[p] = agree[p];
+    end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      bundle_p = cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      agree[p] = agree_ready[p];
+      for (q = 0; q < p; q = q + 1) begin
+        if (member_of[bundle_p*PATHS+q] && agree_ready[q]) begin
+          agree[p] = 1'b0;
+        end
+      end
     end
   end
 
