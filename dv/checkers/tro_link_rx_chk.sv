@@ -186,7 +186,7 @@ module tro_link_rx_chk (
 
   a_valid_follows_enable :
   assert property (@(posedge clk) rst_n && $past(rst_n) |->
-      window[`TRO_WIN_VALID] == $past(rx_enable && !restart))
+      window[`TRO_WIN_VALID] == ($past(rx_enable && !restart) && rx_enable && !restart))
   else $error("tro_link_rx: window valid does not follow rx_enable");
 
   a_map_base_clear :
@@ -195,7 +195,7 @@ module tro_link_rx_chk (
 
   a_nak_needs_no_pending :
   assert property (@(posedge clk) rst_n && $past(rst_n) && window[`TRO_WIN_NAK] |->
-      $past(pending_count) == 0 && window[`TRO_WIN_VALID])
+      $past(pending_count) == 0 && $past(rx_enable && !restart))
   else $error("tro_link_rx: NAK while a block is pending or receive is off");
 
   // The mark of a soft result takes four cycles to reach the map, and the

@@ -261,7 +261,10 @@ module tro_lrx_window (
   assign window[`TRO_WIN_NAK] = win_nak_reg;
   assign window[`TRO_WIN_MAP] = win_map_reg;
   assign window[`TRO_WIN_CHANGED] = win_changed_reg;
-  assign window[`TRO_WIN_VALID] = win_valid_reg;
+  // The record is withdrawn in the first cycle of DOWN or STANDBY, one
+  // cycle before the registers above clear, so no flit built in that cycle
+  // carries it
+  assign window[`TRO_WIN_VALID] = win_valid_reg && !hold_empty;
   assign nak_rise = nak_rise_reg;
 
 endmodule
