@@ -33,6 +33,7 @@ module tro_path_manager_chk #(
     input logic [                     PATHS-1:0] phy_pwr_req,
     input logic [                     PATHS-1:0] phy_pwr_ack,
     input logic [                     PATHS-1:0] ls_valid,
+    input logic [   PATHS*`TRO_LINK_STATE_W-1:0] ls_word,
     input logic [                     PATHS-1:0] ctl_valid,
     input logic [         PATHS*`TRO_SLOT_W-1:0] ctl_info_in,
     input logic [      PATHS*`TRO_POSITIONS-1:0] ctl_rec_valid,
@@ -54,6 +55,8 @@ module tro_path_manager_chk #(
     input logic [      PATHS*`TRO_POSITIONS-1:0] rx_health_out,
     input logic [         PATHS*`TRO_SLOT_W-1:0] ctl_info_out,
     input logic [     PATHS*`TRO_TX_STATE_W-1:0] tx_state,
+    input logic [     PATHS*`TRO_TX_STATE_W-1:0] partner_tx_state,
+    input logic [                     PATHS-1:0] partner_park,
     input logic [                     PATHS-1:0] park,
     input logic [                     PATHS-1:0] own_degraded,
     input logic [       PATHS*`TRO_HEALTH_W-1:0] health,
@@ -383,6 +386,82 @@ module tro_path_manager_chk #(
     end
   endgenerate
 
+  // Link-state words applied in path order, lowest path first, each against
+  // the newest counter left by the one before. The credit of each flit is
+  // judged before its own word is applied. Words use the configuration of
+  // the previous cycle, as the manager's registered copy does.
+  localparam COUNT_W = `TRO_LS_COUNTER_W;
+  localparam VIEW_W = `TRO_POSITIONS * `TRO_LS_PATH_W;
+  logic [PATHS*`TRO_BUNDLE_ID_W-1:0] word_bundles;
+  logic [PATHS*`TRO_POSITION_W-1:0] word_positions;
+  logic [COUNT_W-1:0] model_newest[BUNDLES];
+  logic [VIEW_W-1:0] model_view[BUNDLES];
+  logic [PATHS-1:0] model_take;
+  logic [PATHS-1:0] model_park;
+  logic [PATHS*`TRO_TX_STATE_W-1:0] model_tx_state;
+  logic [COUNT_W-1:0] newest_now[BUNDLES];
+  logic [VIEW_W-1:0] view_now[BUNDLES];
+  logic [PATHS-1:0] take_now;
+  always_comb begin
+    newest_now = model_newest;
+    view_now   = model_view;
+    for (int p = 0; p < PATHS; p++) begin
+      logic [`TRO_BUNDLE_ID_W-1:0] b;
+      logic [`TRO_POSITION_W-1:0] k;
+      logic [`TRO_LINK_STATE_W-1:0] w;
+      logic [COUNT_W-1:0] distance;
+      logic forced;
+      logic newer_or_equal;
+      b = word_bundles[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      k = word_positions[p*`TRO_POSITION_W+:`TRO_POSITION_W];
+      w = ls_word[p*`TRO_LINK_STATE_W+:`TRO_LINK_STATE_W];
+      distance = w[`TRO_LS_COUNTER] - newest_now[b];
+      newer_or_equal = !distance[COUNT_W-1];
+      forced = w[`TRO_LS_INIT] || w[int'(k)*`TRO_LS_PATH_W+`TRO_LS_RESTART];
+      take_now[p] = ls_valid[p] && newer_or_equal && !bundle_requesting[b];
+      if (ls_valid[p] && (forced || newer_or_equal)) begin
+        newest_now[b] = w[`TRO_LS_COUNTER];
+        view_now[b] = w[VIEW_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_bundles <= '0;
+      word_positions <= '0;
+      model_newest <= '{default: '0};
+      model_view <= '{default: '0};
+      model_take <= '0;
+      model_park <= '0;
+      model_tx_state <= {PATHS{`TRO_TX_DOWN}};
+    end else begin
+      word_bundles <= cfg_path_bundle;
+      word_positions <= cfg_path_position;
+      model_newest <= newest_now;
+      model_view <= view_now;
+      model_take <= take_now;
+      for (int p = 0; p < PATHS; p++) begin
+        logic [`TRO_BUNDLE_ID_W-1:0] b;
+        logic [`TRO_POSITION_W-1:0] k;
+        b = cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+        k = cfg_path_position[p*`TRO_POSITION_W+:`TRO_POSITION_W];
+        model_park[p] <= model_view[b][int'(k)*`TRO_LS_PATH_W+`TRO_LS_PARK];
+        model_tx_state[p*`TRO_TX_STATE_W+:`TRO_TX_STATE_W] <=
+            model_view[b][int'(k)*`TRO_LS_PATH_W+1+:`TRO_TX_STATE_W];
+      end
+    end
+  end
+
+  a_take_path_order :
+  assert property (@(posedge clk) after_reset |-> credit_take == model_take)
+  else $error("path_manager: credit_take %b, path order gives %b", $sampled(credit_take), $sampled(model_take));
+
+  a_partner_view_path_order :
+  assert property (@(posedge clk) after_reset |->
+      partner_park == model_park && partner_tx_state == model_tx_state)
+  else $error("path_manager: partner view differs from the words applied in path order");
+
   genvar gb;
   generate
     for (gb = 0; gb < BUNDLES; gb++) begin : bundle_check
@@ -470,6 +549,7 @@ bind tro_path_manager tro_path_manager_chk #(
     .phy_pwr_req      (phy_pwr_req),
     .phy_pwr_ack      (phy_pwr_ack),
     .ls_valid         (ls_valid),
+    .ls_word          (ls_word),
     .ctl_valid        (ctl_valid),
     .ctl_info_in      (ctl_info_in),
     .ctl_rec_valid    (ctl_rec_valid),
@@ -491,6 +571,8 @@ bind tro_path_manager tro_path_manager_chk #(
     .rx_health_out    (rx_health_out),
     .ctl_info_out     (ctl_info_out),
     .tx_state         (tx_state),
+    .partner_tx_state (partner_tx_state),
+    .partner_park     (partner_park),
     .park             (park),
     .own_degraded     (own_degraded),
     .health           (health),
