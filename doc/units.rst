@@ -145,6 +145,10 @@ Path manager modules
    * - ``tro_pm_park``
      - The bundle load, the choice of the path to drain and the wake of parked paths on demand.
 
+The manager works from a registered copy of every path's bundle and position and of the time limits ``cfg_holdoff``, ``cfg_wake_timeout``, ``cfg_power_timeout`` and ``cfg_drain_limit``, so a new value takes effect one cycle after it arrives. Software changes a bundle or position only while the path is DOWN, and such a path receives nothing. The outputs that carry the bundle or position (``ctl_info_out``, ``ls_word_out``, ``partner_tx_state``, ``partner_park``, ``credit_load``) follow the configuration itself.
+
+Received link-state words are applied in path order within the cycle, as the interface specification requires, but ``tro_pm_link_state`` does not walk the paths one after the other. Once a word is applied, the next word applied in its bundle is the first higher one that is forced (``INIT``, or ``RESTART`` for its own position) or newer than or equal to it, whatever the newest counter was. The successor of every word, and the words that each chain of successors reaches, therefore come from the received words alone. The newest counter of a bundle only picks the first word of the bundle that is forced or newer than or equal to it, and the last word of the chain from there becomes the newest counter and the partner view. A flit's credit is judged against the last applied word below it in the bundle, or against the newest counter when there is none. For example, with a newest counter of 10 and words on paths 1, 4 and 6 of one bundle with counters 9, 12 and 11, the chain starts at path 4 and ends there. Path 6 is judged against 12, so its credit is not taken and 12 becomes the newest counter. A bundle has at most four enabled paths, so a chain has at most three steps.
+
 Clock gates
 ~~~~~~~~~~~
 
@@ -168,7 +172,7 @@ An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit
 
 A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
 
-``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` follows ``rx_enable``, and link transmit sends a position's record only while it is set. A PSN takes several cycles from arrival to the map (the store outcome, then a four-cycle fold), so the NAK bit is held while the base PSN's own mark is on that way. Otherwise a control flit's next PSN, or a soft event that ends the pending state, would raise the NAK for a PSN that has just been received. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
+``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` rises in the cycle after ``rx_enable`` does and falls in the cycle in which ``rx_enable`` falls or ``path_restart`` rises, so no flit built while the path is DOWN or STANDBY carries its record. Link transmit sends a position's record only while it is set. A PSN takes several cycles from arrival to the map (the store outcome, then a four-cycle fold), so the NAK bit is held while the base PSN's own mark is on that way. Otherwise a control flit's next PSN, or a soft event that ends the pending state, would raise the NAK for a PSN that has just been received. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.
 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
