@@ -102,7 +102,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Flit store (changed) | 219,478 | 24 | 96,272 | 22 ps | 13.5 ps |
 | Switch scheduler (changed) | 78,396 | 0 | 10,451 | 16 ps | 57 ps |
 | Multipath scheduler (changed) | 6,344 | 0 | 813 | 15 ps | 5 ps |
-| Path manager (changed) | 26,740 | 0 | 3,213 | 12 ps | 15 ps |
+| Path manager (changed) | 27,186 | 0 | 3,290 | 7 ps | 32 ps |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
@@ -161,6 +161,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
+- The path manager alone has 7 ps of setup slack in synthesis's layout estimate and 32.3 ps in its timing report (`make synth`, unit `tro_path_manager`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. Before the link-state words were applied as successor lists it had 12 ps and 15.1 ps. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Runs on slightly different RTL of this change gave 0 to 15 ps in the estimate and -13.4 to 32.3 ps in the timing report, so these figures move by some 20 ps with small edits.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
