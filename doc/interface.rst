@@ -1583,10 +1583,12 @@ Where requests meet
    * - Several writers on one store group
      - A flit occupies one address across the six banks of a group, one beat
        per bank on consecutive cycles. Each group starts at most one transfer
-       a cycle. Writes win a start over reads. Writers are served round robin,
-       alternating between the two groups while both have free slots, and
-       all in the other group when one is full. A writer waits at most nine
-       cycles, and link receive holds two frames for that.
+       a cycle. Writes win a start over reads. Writers are served earliest
+       deadline first, alternating between the two groups while both have
+       free slots, and all in the other group when one is full. A request
+       raised by seven cycles after the writer's grant G is granted by
+       G + 9, and any other request within nine cycles of the cycle it is
+       raised. Link receive holds two frames for that.
    * - Flit and its replay, or a soft result and its replay, in one store
        cycle
      - Order free. Exactly one copy is stored and the other is a duplicate.
