@@ -24,5 +24,6 @@ rtl/core/tro_pm_link_state.v
 rtl/core/tro_pm_health.v
 rtl/core/tro_pm_park.v
 rtl/core/tro_fs_sweep.v
+rtl/core/tro_fs_write_arbiter.v
 rtl/core/tro_pm_bundle.v
 rtl/core/tro_pm_restart.v

@@ -168,17 +168,14 @@ module tro_flit_store #(
   end
 
   // Write grants, one a cycle, alternating between the groups
-  reg [WRITERS-1:0] wr_grant_reg;
   reg [SLOT_W-1:0] wr_slot_reg;
   reg last_group_reg;
 
-  wire [WRITERS-1:0] write_request = s_wr_req & ~wr_grant_reg;
-  wire [WRITERS-1:0] write_choice;
-  wire write_go = (|write_request) && (|candidate_valid_reg);
+  wire write_go;
   wire write_group = (&candidate_valid_reg) ? !last_group_reg : candidate_valid_reg[1];
   wire [ADDR_W-1:0] write_addr = candidate_addr_reg[write_group*ADDR_W+:ADDR_W];
   wire [SLOT_W-1:0] write_slot;
-  reg [AGENT_W-1:0] write_agent;
+  wire [AGENT_W-1:0] write_agent;
 
   generate
     if (SLOT_W > ADDR_W + 1) begin : g_write_slot_pad
@@ -188,33 +185,27 @@ module tro_flit_store #(
     end
   endgenerate
 
-  tro_rr_arbiter #(
-      .N(WRITERS)
+  tro_fs_write_arbiter #(
+      .WRITERS(WRITERS),
+      .AGENT_W(AGENT_W)
   ) u_write_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (write_request),
-      .advance(write_go),
-      .grant  (write_choice)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_wr_req   (s_wr_req),
+      .s_wr_grant (s_wr_grant),
+      .slot_ready (|candidate_valid_reg),
+      .write_go   (write_go),
+      .write_agent(write_agent)
   );
-
-  always @(*) begin
-    write_agent = {AGENT_W{1'b0}};
-    for (writer_index = 0; writer_index < WRITERS; writer_index = writer_index + 1) begin
-      if (write_choice[writer_index]) write_agent = write_agent | writer_index[AGENT_W-1:0];
-    end
-  end
 
   assign candidate_taken[0] = write_go && !write_group;
   assign candidate_taken[1] = write_go && write_group;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_grant_reg <= {WRITERS{1'b0}};
       wr_slot_reg <= {SLOT_W{1'b0}};
       last_group_reg <= 1'b0;
     end else begin
-      wr_grant_reg <= write_go ? write_choice : {WRITERS{1'b0}};
       if (write_go) begin
         wr_slot_reg <= write_slot;
         last_group_reg <= write_group;
@@ -222,8 +213,7 @@ module tro_flit_store #(
     end
   end
 
-  assign s_wr_grant = wr_grant_reg;
-  assign s_wr_slot  = wr_slot_reg;
+  assign s_wr_slot = wr_slot_reg;
 
   // Initialization and timeout pulses, taken one bundle at a time. The next
   // pulse is chosen from the next pending bits and registered, so the slot

@@ -7,6 +7,7 @@ rtl/core/tro_first_set.v
 rtl/core/tro_fs_credit.v
 rtl/core/tro_fs_reorder.v
 rtl/core/tro_fs_sweep.v
+rtl/core/tro_fs_write_arbiter.v
 rtl/core/tro_flit_store.v
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_64x256.v
