@@ -85,6 +85,8 @@ module tro_flit_store_chk #(
 
   localparam int STREAMS = BUNDLES * 2;
   localparam int POOL = SLOTS - WRITERS;
+  localparam int WriteDeadline = 9;
+  localparam int WriteRepeatLast = 7;
   localparam logic [2:0] SlotFree = 3'd0;
   localparam logic [2:0] SlotHeld = 3'd2;
   localparam logic [2:0] SlotReleased = 3'd3;
@@ -131,6 +133,49 @@ module tro_flit_store_chk #(
     assert property (@(posedge clk) rst_n && s_commit_valid[writer] && !s_commit_done[writer]
         |=> !rst_n || s_commit_valid[writer])
     else $error("tro_flit_store: writer %0d dropped its commit before done", writer);
+
+    a_wr_req_held :
+    assert property (@(posedge clk) rst_n && s_wr_req[writer] && !s_wr_grant[writer]
+        |=> !rst_n || s_wr_req[writer])
+    else $error("tro_flit_store: writer %0d dropped its request before the grant", writer);
+
+    // The writer's side of the deadline below: no request before G + 5
+    a_wr_req_gap :
+    assert property (@(posedge clk) rst_n && s_wr_grant[writer] |=>
+        (!rst_n || !s_wr_req[writer]) [* 4])
+    else $error("tro_flit_store: writer %0d asked again within four cycles of its grant", writer);
+
+    // Write grant deadline: nine cycles after the writer's last grant for a
+    // request raised by seven cycles after it, and nine cycles after the
+    // request otherwise. Cycles left to the deadline cycle, counted down.
+    int since_grant;
+    bit waiting;
+    int left_reg;
+    int left;
+
+    always_comb begin
+      if (waiting) left = left_reg;
+      else if (since_grant <= WriteRepeatLast) left = WriteDeadline - since_grant;
+      else left = WriteDeadline;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        since_grant <= WriteDeadline + 1;
+        waiting <= 1'b0;
+        left_reg <= 0;
+      end else begin
+        if (s_wr_grant[writer]) since_grant <= 1;
+        else if (since_grant <= WriteDeadline) since_grant <= since_grant + 1;
+        waiting  <= s_wr_req[writer] && !s_wr_grant[writer];
+        left_reg <= (left > 0) ? left - 1 : 0;
+      end
+    end
+
+    a_wr_deadline :
+    assert property (@(posedge clk) rst_n && s_wr_req[writer] && !s_wr_grant[writer] |->
+        left != 0)
+    else $error("tro_flit_store: writer %0d not granted by its deadline", writer);
   end
 
   // Reader handshakes
@@ -739,6 +784,41 @@ module tro_flit_store_chk #(
         m_rel[8:0],
         slot_state[m_rel[8:0]*3+:3],
         owner[m_rel[8:0]]
+    );
+
+  // Flits of a window older than the last initialization of their bundle. A
+  // commit taken up to the initialization input is classified against the old
+  // window, and a timeout is followed by an initialization, so the flits held
+  // when the input comes and the commit done in the cycle after it are stale.
+  logic [BUNDLES-1:0] init_last_reg;
+  bit stale[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_last_reg <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) stale[slot] <= 1'b0;
+    end else begin
+      init_last_reg <= bundle_init;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if ((owner[slot] == OwnerWindow) && (slot_stream[slot] >= 0) &&
+            bundle_init[slot_stream[slot]>>1]) begin
+          stale[slot] <= 1'b1;
+        end
+      end
+      if (done_stored && (bundle_init[done_stream>>1] || init_last_reg[done_stream>>1])) begin
+        stale[done_slot] <= 1'b1;
+      end
+      if (|s_wr_grant) stale[s_wr_slot] <= 1'b0;
+    end
+  end
+
+  a_release_fresh :
+  assert property (@(posedge clk) rst_n && m_rel_valid |-> !stale[m_rel[8:0]])
+  else
+    $error(
+        "tro_flit_store: slot %0d of bundle %0d released from a window older than its last initialization",
+        m_rel[8:0],
+        m_rel[10:9]
     );
 
   a_commit_outcome :

@@ -43,11 +43,12 @@ module flit_store_writer
     words_busy = 1'b1;
   endtask
 
-  // Word k in cycle G + 1 + k
+  // Word k in cycle G + 1 + k. The request falls after the grant and may rise
+  // again while the words flow.
   task automatic drive_words(input int id);
     for (int word = 0; word < 6; word++) begin
       @(negedge clk);
-      wr_req   = 1'b0;
+      if (word == 0) wr_req = 1'b0;
       wr_valid = 1'b1;
       wr_data  = flit_store_payload(id, word);
     end

@@ -411,6 +411,41 @@ module tb_flit_store;
     end
   end
 
+  // Directed writes that the bench starts in a given cycle, each committed
+  // with keep low, so the reference model never sees them. A write may be
+  // started again once the last one's commit is done.
+  int bare_start[Writers];
+  int bare_grant[Writers];
+  bit bare_committed[Writers];
+
+  for (genvar writer = 0; writer < Writers; writer++) begin : g_bare
+    initial begin
+      logic [8:0] slot;
+      bare_start[writer] = -1;
+      bare_grant[writer] = -1;
+      bare_committed[writer] = 1'b1;
+      forever begin
+        @(negedge clk);
+        if (bare_start[writer] >= 0 && cycle >= bare_start[writer]) begin
+          bare_start[writer] = -1;
+          bare_committed[writer] = 1'b0;
+          g_writer[writer].u_writer.request(slot);
+          bare_grant[writer] = cycle;
+          fork
+            begin
+              logic [1:0] outcome;
+              fork
+                g_writer[writer].u_writer.drive_words(0);
+              join_none
+              g_writer[writer].u_writer.commit('0, 1'b0, slot, outcome);
+              bare_committed[writer] = 1'b1;
+            end
+          join_none
+        end
+      end
+    end
+  end
+
   // Readers
   int read_latency = -1;
 
@@ -1145,6 +1180,52 @@ module tb_flit_store;
     check(reached, $sformatf("%s: commit never taken in the cycle after the step", phase));
   endtask
 
+  // Writer 0 is granted in cycle G and asks again in G + 7, together with the
+  // eight other writers, whose last grants lie far back. Writer 0 is due in
+  // G + 9 and the others nine cycles after their request, in G + 16. A round
+  // robin that starts after writer 0 serves the other eight first and grants
+  // writer 0 only in G + 16.
+  task automatic write_deadline();
+    int first_grant;
+    int last_grant;
+    bit committed;
+    drain_writers();
+    while (s_wr_req != '0 || s_commit_valid != '0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    bare_start[0] = cycle;
+    while (bare_grant[0] < 0) @(negedge clk);
+    first_grant = bare_grant[0];
+    for (int writer = 0; writer < Writers; writer++) bare_grant[writer] = -1;
+    while (!bare_committed[0]) @(negedge clk);
+    check(cycle <= first_grant + 6, "deadline: writer 0's commit was not done by G + 6");
+    while (cycle < first_grant + 6) @(negedge clk);
+    for (int writer = 0; writer < Writers; writer++) bare_start[writer] = first_grant + 6;
+    repeat (30) @(negedge clk);
+    for (int writer = 0; writer < Writers; writer++) begin
+      check(bare_grant[writer] >= 0, $sformatf("deadline: writer %0d never granted", writer));
+    end
+    last_grant = 0;
+    for (int writer = 1; writer < Writers; writer++) begin
+      if (bare_grant[writer] > last_grant) last_grant = bare_grant[writer];
+    end
+    $display("flit_store: writer 0 granted %0d cycles after its last grant, the others by %0d",
+             bare_grant[0] - first_grant, last_grant - first_grant);
+    check(bare_grant[0] - first_grant <= 9, $sformatf(
+          "deadline: writer 0 asked again in G + 7 and was granted in G + %0d",
+          bare_grant[0] - first_grant));
+    for (int writer = 1; writer < Writers; writer++) begin
+      check(bare_grant[writer] - first_grant <= 16, $sformatf(
+            "deadline: writer %0d asked in G + 7 and was granted in G + %0d", writer,
+            bare_grant[writer] - first_grant));
+    end
+    do begin
+      @(negedge clk);
+      committed = 1'b1;
+      for (int writer = 0; writer < Writers; writer++) committed &= bare_committed[writer];
+    end while (!committed);
+    drain("deadline");
+  endtask
+
   // Wait of a write for its grant
   int write_wait[Writers];
   int write_wait_max = 0;
@@ -1327,6 +1408,10 @@ module tb_flit_store;
     far_end_after_step(1'b0);
     far_end_after_step(1'b1);
     check_credits("window step");
+
+    // Grant deadline of a writer that asks again seven cycles after its grant
+    // while every other writer asks for the first time
+    write_deadline();
 
     $display("flit_store: %0d passed, %0d failed", passed, failed);
     $finish;
