@@ -8,8 +8,10 @@ rtl/core/tro_multipath_sched.v
 rtl/core/tro_path_manager.v
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
+rtl/core/tro_fs_read_arbiter.v
 rtl/core/tro_first_set.v
 rtl/core/tro_fs_credit.v
+rtl/core/tro_fs_pulse.v
 rtl/core/tro_fs_reorder.v
 rtl/core/tro_sd_array.v
 rtl/core/tro_sd_soft_in.v

@@ -82,8 +82,6 @@ module tro_flit_store #(
   localparam SLOT_W = `TRO_SLOT_ID_W;
   localparam BUNDLE_W = `TRO_BUNDLE_ID_W;
   localparam RET_W = 3;
-  localparam BUSY_W = 3;
-  localparam [BUSY_W-1:0] READ_GAP = `TRO_STORE_BEATS - 1;
 
   // Slot states
   localparam STATE_W = 3;
@@ -106,9 +104,7 @@ module tro_flit_store #(
 
   integer slot_index;
   integer group_index;
-  integer path_index;
   integer writer_index;
-  integer bundle_index;
   integer stream_index;
 
   // Free slot candidate per group, also kept one-hot so the search can skip
@@ -215,161 +211,54 @@ module tro_flit_store #(
 
   assign s_wr_slot = wr_slot_reg;
 
-  // Initialization and timeout pulses, taken one bundle at a time. The next
-  // pulse is chosen from the next pending bits and registered, so the slot
-  // table sees the pulse's bundle straight from flops.
-  reg [BUNDLES-1:0] pending_init_reg;
-  reg [BUNDLES-1:0] pending_flush_reg;
-  reg pending_reg;
-  reg pulse_go_reg;
-  reg pulse_init_reg;
-  reg [BUNDLE_W-1:0] pulse_bundle_reg;
-  reg [BUNDLES-1:0] credit_init_reg;
+  // Initialization and timeout pulses, taken one bundle at a time
   reg commit_valid_reg;
   wire commit_go;
-  reg [GROUPS-1:0] read_go;
-  reg [BUNDLES-1:0] pending_init_next;
-  reg [BUNDLES-1:0] pending_flush_next;
-  reg pulse_init_next;
-  reg [BUNDLE_W-1:0] pulse_bundle_next;
+  wire [GROUPS-1:0] read_go;
+  wire pending;
+  wire pulse_go;
+  wire pulse_init;
+  wire [BUNDLE_W-1:0] pulse_bundle;
+  wire [BUNDLES-1:0] credit_init_reg;
+  wire release_hold;
 
-  // A pulse goes in a cycle without a commit being classified and without a
-  // read start being marked in the slot table. The commit and read arbiters
-  // stop while a pulse is pending, so that cycle is known one cycle ahead and
-  // pulse_go comes from a flop.
-  wire pending = pending_reg;
-  wire pulse_go = pulse_go_reg;
-  wire pulse_init = pulse_init_reg;
-  wire [BUNDLE_W-1:0] pulse_bundle = pulse_bundle_reg;
-
-  always @(*) begin
-    for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
-      pending_init_next[bundle_index] = bundle_init[bundle_index] ||
-          (pending_init_reg[bundle_index] &&
-           !(pulse_go && pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
-      pending_flush_next[bundle_index] = bundle_flush[bundle_index] ||
-          (pending_flush_reg[bundle_index] &&
-           !(pulse_go && !pulse_init && (pulse_bundle == bundle_index[BUNDLE_W-1:0])));
-    end
-
-    pulse_bundle_next = {BUNDLE_W{1'b0}};
-    pulse_init_next   = |pending_init_next;
-    for (bundle_index = BUNDLES - 1; bundle_index >= 0; bundle_index = bundle_index - 1) begin
-      if (pulse_init_next ? pending_init_next[bundle_index] : pending_flush_next[bundle_index]) begin
-        pulse_bundle_next = bundle_index[BUNDLE_W-1:0];
-      end
-    end
-  end
-
-  wire pulse_go_next = ((|pending_init_next) || (|pending_flush_next)) && !commit_go && !(|read_go);
-
-  // The switch drops its queues for the bundle in the cycle of the pulse
-  // input, and the slot table discards the bundle's released slots a cycle or
-  // two later. No release may reach the switch in between, or the switch
-  // would queue a slot that the table then frees, so we hold the release
-  // from the input pulse to the table's pulse. A bit that pulse_go clears
-  // needs no term of its own, because pulse_go holds the release by itself,
-  // so the hold is taken from the pending flop and not from the next bits.
-  // The hold closes both valid and ready of the release port, so an offer
-  // already standing falls for those cycles. That path from the inputs is an
-  // OR of the pulse inputs and two flops in front of one AND.
-  wire release_hold = (|bundle_init) || (|bundle_flush) || pending || pulse_go;
-
-  // The credit unit takes the initialization from flops of its own, one per
-  // bundle, because pulse_go and pulse_bundle also drive every slot of the
-  // table
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_init_reg  <= {BUNDLES{1'b0}};
-      pending_flush_reg <= {BUNDLES{1'b0}};
-      pending_reg       <= 1'b0;
-      pulse_go_reg      <= 1'b0;
-      pulse_init_reg    <= 1'b0;
-      pulse_bundle_reg  <= {BUNDLE_W{1'b0}};
-      credit_init_reg   <= {BUNDLES{1'b0}};
-    end else begin
-      pending_init_reg  <= pending_init_next;
-      pending_flush_reg <= pending_flush_next;
-      pending_reg       <= (|pending_init_next) || (|pending_flush_next);
-      pulse_go_reg      <= pulse_go_next;
-      pulse_init_reg    <= pulse_init_next;
-      pulse_bundle_reg  <= pulse_bundle_next;
-      for (bundle_index = 0; bundle_index < BUNDLES; bundle_index = bundle_index + 1) begin
-        credit_init_reg[bundle_index] <= pulse_go_next && pulse_init_next &&
-            (pulse_bundle_next == bundle_index[BUNDLE_W-1:0]);
-      end
-    end
-  end
+  tro_fs_pulse #(
+      .BUNDLES(BUNDLES)
+  ) u_pulse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bundle_init (bundle_init),
+      .bundle_flush(bundle_flush),
+      .commit_go   (commit_go),
+      .read_go     (|read_go),
+      .pending     (pending),
+      .pulse_go    (pulse_go),
+      .pulse_init  (pulse_init),
+      .pulse_bundle(pulse_bundle),
+      .credit_init (credit_init_reg),
+      .release_hold(release_hold)
+  );
 
   // Read grants, one a group and cycle where no write starts
-  reg [PATHS-1:0] rd_grant_reg;
-  reg [PATHS*BUSY_W-1:0] busy_reg;
-  reg [GROUPS*PATHS-1:0] read_request;
-  wire [GROUPS*PATHS-1:0] read_choice;
-  reg [GROUPS*AGENT_W-1:0] read_agent;
-  reg [GROUPS*SLOT_W-1:0] read_slot;
+  wire [GROUPS*AGENT_W-1:0] read_agent;
+  wire [ GROUPS*SLOT_W-1:0] read_slot;
 
-  always @(*) begin
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
-        read_request[group_index*PATHS+path_index] = s_rd_req[path_index] &&
-            (busy_reg[path_index*BUSY_W+:BUSY_W] == {BUSY_W{1'b0}}) &&
-            !rd_grant_reg[path_index] &&
-            (s_rd_slot[path_index*SLOT_W] == group_index[0]);
-      end
-    end
-  end
-
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_read_arbiter
-      tro_rr_arbiter #(
-          .N(PATHS)
-      ) u_read_arbiter (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .req    (read_request[group*PATHS+:PATHS]),
-          .advance(read_go[group]),
-          .grant  (read_choice[group*PATHS+:PATHS])
-      );
-    end
-  endgenerate
-
-  always @(*) begin
-    read_agent = {(GROUPS * AGENT_W) {1'b0}};
-    read_slot  = {(GROUPS * SLOT_W) {1'b0}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      read_go[group_index] = (|read_request[group_index*PATHS+:PATHS]) && !pending &&
-          !(write_go && (write_group == group_index[0]));
-      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
-        if (read_choice[group_index*PATHS+path_index]) begin
-          read_agent[group_index*AGENT_W+:AGENT_W] =
-              read_agent[group_index*AGENT_W+:AGENT_W] | path_index[AGENT_W-1:0];
-          read_slot[group_index*SLOT_W+:SLOT_W] = read_slot[group_index*SLOT_W+:SLOT_W] |
-              s_rd_slot[path_index*SLOT_W+:SLOT_W];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_grant_reg <= {PATHS{1'b0}};
-      busy_reg <= {(PATHS * BUSY_W) {1'b0}};
-    end else begin
-      for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
-        rd_grant_reg[path_index] <= (read_go[0] && read_choice[path_index]) ||
-            (read_go[1] && read_choice[PATHS+path_index]);
-        if ((read_go[0] && read_choice[path_index]) ||
-            (read_go[1] && read_choice[PATHS+path_index])) begin
-          busy_reg[path_index*BUSY_W+:BUSY_W] <= READ_GAP;
-        end else if (busy_reg[path_index*BUSY_W+:BUSY_W] != {BUSY_W{1'b0}}) begin
-          busy_reg[path_index*BUSY_W+:BUSY_W] <= busy_reg[path_index*BUSY_W+:BUSY_W] - 1'b1;
-        end
-      end
-    end
-  end
-
-  assign s_rd_grant = rd_grant_reg;
+  tro_fs_read_arbiter #(
+      .PATHS  (PATHS),
+      .AGENT_W(AGENT_W)
+  ) u_read_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rd_req   (s_rd_req),
+      .s_rd_slot  (s_rd_slot),
+      .s_rd_grant (s_rd_grant),
+      .write_go   (write_go),
+      .write_group(write_group),
+      .pending    (pending),
+      .read_go    (read_go),
+      .read_agent (read_agent),
+      .read_slot  (read_slot)
+  );
 
   // Transfer starts, in the grant cycle
   reg [GROUPS-1:0] start_valid_reg;

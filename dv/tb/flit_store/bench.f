@@ -3,8 +3,10 @@
 -f rtl/common.f
 rtl/core/tro_fs_banks.v
 rtl/core/tro_fs_count.v
+rtl/core/tro_fs_read_arbiter.v
 rtl/core/tro_first_set.v
 rtl/core/tro_fs_credit.v
+rtl/core/tro_fs_pulse.v
 rtl/core/tro_fs_reorder.v
 rtl/core/tro_fs_sweep.v
 rtl/core/tro_fs_write_arbiter.v
