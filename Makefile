@@ -192,7 +192,7 @@ mutants:
 # replay buffer's cover task, which needs over 40 minutes.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TASKS := prove cover
-FORMAL_TASKS_tro_flit_store := bounded prove cover
+FORMAL_TASKS_tro_flit_store := bounded prove cover write write_cover
 FORMAL_TASKS_tro_replay_buffer := bounded
 FORMAL_DEEP := tro_flit_store:deep tro_replay_buffer:deep tro_replay_buffer:cover
 FORMAL_JOBS ?= 4

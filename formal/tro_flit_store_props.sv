@@ -1,4 +1,4 @@
-// Formal harness for tro_flit_store: slot ownership, in-order exactly-once release, bounded release
+// Formal harness for tro_flit_store: slot ownership, in-order exactly-once release, bounded release, write grant deadline
 `include "tro_defs.vh"
 
 module tro_flit_store_props #(
@@ -21,6 +21,10 @@ module tro_flit_store_props #(
     input logic [ WRITERS*`TRO_BSN_W-1:0] writer_bsn,
     input logic [WRITERS*`TRO_NODE_W-1:0] writer_dest,
 
+    // Free choices of the path manager
+    input logic init_in,
+    input logic flush_in,
+
     // Free choices of the readers and the switch
     input logic [  PATHS-1:0] reader_start,
     input logic [PATHS*4-1:0] reader_pick,
@@ -41,6 +45,13 @@ module tro_flit_store_props #(
   localparam logic [2:0] OWNER_WINDOW = 3'd2;
   localparam logic [2:0] OWNER_SWITCH = 3'd3;
   localparam logic [2:0] OWNER_READER = 3'd4;
+  localparam logic [2:0] OWNER_DROPPED = 3'd5;
+
+  // Write grant deadline of the interface specification: nine cycles after
+  // the writer's previous grant when it asks again by seven cycles after that
+  // grant, and nine cycles after the request otherwise
+  localparam logic [3:0] WRITE_DEADLINE = 4'd9;
+  localparam logic [3:0] WRITE_REPEAT_LAST = 4'd7;
 
   // Ports of the store
   logic [BUNDLES*VCS*SLOT_W-1:0] cfg_reserve;
@@ -62,6 +73,8 @@ module tro_flit_store_props #(
   logic [PATHS-1:0] s_rd_valid;
   logic m_rel_valid;
   logic [`TRO_RELEASE_W-1:0] m_rel;
+  logic taken_valid;
+  logic [SLOT_W-1:0] taken_slot;
 
   // Every destination routes to bundle 0, which is always usable
   assign cfg_route = {`TRO_NODES{3'b100}};
@@ -80,8 +93,8 @@ module tro_flit_store_props #(
       .cfg_reserve       (cfg_reserve),
       .cfg_route         (cfg_route),
       .bundle_usable     (bundle_usable),
-      .bundle_init       ({BUNDLES{1'b0}}),
-      .bundle_flush      ({BUNDLES{1'b0}}),
+      .bundle_init       ({BUNDLES{init_in}}),
+      .bundle_flush      ({BUNDLES{flush_in}}),
       .s_wr_req          (s_wr_req),
       .s_wr_grant        (s_wr_grant),
       .s_wr_slot         (s_wr_slot),
@@ -98,8 +111,8 @@ module tro_flit_store_props #(
       .s_rd_grant        (s_rd_grant),
       .s_rd_valid        (s_rd_valid),
       .s_rd_data         (),
-      .taken_valid       (1'b0),
-      .taken_slot        ({`TRO_SLOT_ID_W{1'b0}}),
+      .taken_valid       (taken_valid),
+      .taken_slot        (taken_slot),
       .m_rel_valid       (m_rel_valid),
       .m_rel_ready       (release_ready),
       .m_rel             (m_rel),
@@ -128,7 +141,27 @@ module tro_flit_store_props #(
 
   logic [SLOTS*3-1:0] owner_reg;
 
-  // Writers
+  // Initialization and timeout inputs. A timeout of the bundle is followed by
+  // its initialization in the next cycle.
+  logic init_last_reg;
+  logic flush_last_reg;
+
+  logic init_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_last_reg  <= 1'b0;
+      flush_last_reg <= 1'b0;
+      init_seen_reg  <= 1'b0;
+    end else begin
+      init_last_reg  <= init_in;
+      flush_last_reg <= flush_in;
+      init_seen_reg  <= init_seen_reg || init_in;
+    end
+  end
+
+  // Writers. A writer holds its request until the grant G, writes six words
+  // from G + 1, and may ask again from G + 5 once its commit is done.
   logic [WRITERS-1:0] writer_req_reg;
   logic [WRITERS-1:0] writer_busy_reg;
   logic [WRITERS-1:0] writer_commit_reg;
@@ -148,16 +181,12 @@ module tro_flit_store_props #(
         writer_commit_reg[writer] <= 1'b0;
         writer_done_reg[writer] <= 1'b0;
         writer_words_reg[writer*3+:3] <= 3'd0;
-      end else if (s_wr_grant[writer]) begin
-        writer_req_reg[writer] <= 1'b0;
-        writer_busy_reg[writer] <= 1'b1;
-        writer_words_reg[writer*3+:3] <= 3'(BEATS);
-        writer_slot_reg[writer*INDEX_W+:INDEX_W] <= s_wr_slot[INDEX_W-1:0];
-      end else if (writer_busy_reg[writer]) begin
+      end else begin
         if (writer_words_reg[writer*3+:3] != 3'd0) begin
           writer_words_reg[writer*3+:3] <= writer_words_reg[writer*3+:3] - 3'd1;
         end
-        if (!writer_commit_reg[writer] && !writer_done_reg[writer] && writer_commit[writer]) begin
+        if (writer_busy_reg[writer] && !writer_commit_reg[writer] && !writer_done_reg[writer] &&
+            writer_commit[writer]) begin
           writer_commit_reg[writer] <= 1'b1;
           writer_keep_reg[writer] <= writer_keep[writer];
           writer_vc_reg[writer] <= writer_vc[writer];
@@ -168,12 +197,21 @@ module tro_flit_store_props #(
           writer_commit_reg[writer] <= 1'b0;
           writer_done_reg[writer]   <= 1'b1;
         end
-        if (writer_done_reg[writer] && (writer_words_reg[writer*3+:3] == 3'd0)) begin
-          writer_busy_reg[writer] <= 1'b0;
-          writer_done_reg[writer] <= 1'b0;
+
+        // Word 4 is on the bus in G + 5 when three words are left in G + 4
+        if (!writer_req_reg[writer] && writer_start[writer] &&
+            (!writer_busy_reg[writer] ||
+             (writer_done_reg[writer] && (writer_words_reg[writer*3+:3] <= 3'd3)))) begin
+          writer_req_reg[writer] <= 1'b1;
         end
-      end else if (!writer_req_reg[writer] && writer_start[writer]) begin
-        writer_req_reg[writer] <= 1'b1;
+
+        if (s_wr_grant[writer]) begin
+          writer_req_reg[writer] <= 1'b0;
+          writer_busy_reg[writer] <= 1'b1;
+          writer_done_reg[writer] <= 1'b0;
+          writer_words_reg[writer*3+:3] <= 3'(BEATS);
+          writer_slot_reg[writer*INDEX_W+:INDEX_W] <= s_wr_slot[INDEX_W-1:0];
+        end
       end
     end
   end
@@ -194,7 +232,9 @@ module tro_flit_store_props #(
     end
   end
 
-  // Readers take any slot handed to the switch and hold the request until the grant
+  // Readers take any slot handed to the switch and hold the request until the
+  // grant. The multipath scheduler hands out one flit a cycle, and none in the
+  // cycle of an initialization or timeout input, and the store sees each take.
   logic [PATHS-1:0] reader_req_reg;
   logic [PATHS-1:0] reader_busy_reg;
   logic [PATHS*3-1:0] reader_words_reg;
@@ -203,13 +243,15 @@ module tro_flit_store_props #(
 
   always_comb begin
     for (int reader = 0; reader < PATHS; reader++) begin
-      reader_take[reader] = rst_n && !reader_req_reg[reader] && !reader_busy_reg[reader] &&
-          reader_start[reader] &&
+      reader_take[reader] = rst_n && !init_in && !flush_in && !reader_req_reg[reader] &&
+          !reader_busy_reg[reader] && reader_start[reader] &&
           (owner_reg[reader_pick[reader*4+:4]*3+:3] == OWNER_SWITCH) &&
-          !((reader == 1) && reader_take[0] && (reader_pick[3:0] == reader_pick[7:4]));
+          !((reader == 1) && reader_take[0]);
       s_rd_req[reader] = reader_req_reg[reader];
       s_rd_slot[reader*SLOT_W+:SLOT_W] = SLOT_W'(reader_slot_reg[reader*INDEX_W+:INDEX_W]);
     end
+    taken_valid = |reader_take;
+    taken_slot  = SLOT_W'(reader_take[0] ? reader_pick[3:0] : reader_pick[7:4]);
   end
 
   always @(posedge clk) begin
@@ -239,15 +281,22 @@ module tro_flit_store_props #(
   logic [VCS*BSN_W-1:0] released_reg;
   logic [BSN_W-1:0] watch_released;
   logic [BSN_W-1:0] watch_head;
+  logic release_offer;
+
+  // The head has moved past an offer that the release hold keeps off the port
+  assign release_offer = u_store.release_offer;
 
   assign release_taken = m_rel_valid && release_ready;
   assign release_vc = m_rel[`TRO_RELEASE_VC];
   assign release_slot = m_rel[INDEX_W-1:0];
   assign watch_released = released_reg[watch_vc_reg*BSN_W+:BSN_W];
-  assign watch_head = watch_released + BSN_W'(m_rel_valid && (release_vc == watch_vc_reg));
+  assign watch_head = watch_released + BSN_W'(release_offer && (release_vc == watch_vc_reg));
 
+  // A commit taken in the cycle of an initialization input is still classified
+  // against the old window in the next cycle, and no commit is taken after it
+  // until the table's pulse, so the count restarts at the end of that next cycle
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || init_last_reg) begin
       released_reg <= '0;
     end else if (release_taken) begin
       released_reg[release_vc*BSN_W+:BSN_W] <= released_reg[release_vc*BSN_W+:BSN_W] + 1'b1;
@@ -282,7 +331,11 @@ module tro_flit_store_props #(
     done_stored = commit_done && done_keep && (s_commit_outcome == `TRO_OUTCOME_STORED);
   end
 
-  // Slot owners
+  // Slot owners. The switch drops its queues in the cycle of an initialization
+  // or timeout input, and the flits of the bundle's windows, the offer
+  // included, belong to the old numbering once the commits taken up to the
+  // initialization input have been classified. A dropped slot is the store's
+  // to free, so a grant may take it, but it must never reach the switch.
   always @(posedge clk) begin
     if (!rst_n) begin
       owner_reg <= '0;
@@ -297,6 +350,15 @@ module tro_flit_store_props #(
           owner_reg[reader_slot_reg[reader*INDEX_W+:INDEX_W]*3+:3] <= OWNER_FREE;
         end
       end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if ((init_in || flush_in) && (owner_reg[slot*3+:3] == OWNER_SWITCH)) begin
+          owner_reg[slot*3+:3] <= OWNER_DROPPED;
+        end
+        if (init_last_reg && ((owner_reg[slot*3+:3] == OWNER_WINDOW) ||
+                              (done_stored && (done_slot == INDEX_W'(slot))))) begin
+          owner_reg[slot*3+:3] <= OWNER_DROPPED;
+        end
+      end
     end
   end
 
@@ -308,12 +370,15 @@ module tro_flit_store_props #(
   logic [BSN_W-1:0] watch_distance;
   logic [`TRO_OUTCOME_W-1:0] watch_expected;
   logic watch_release;
+  logic watch_offered;
   logic [3:0] watch_wait_reg;
 
   assign watch_done = commit_done && done_keep && (done_vc == watch_vc_reg) &&
       (done_bsn == watch_bsn_reg);
   assign watch_distance = watch_bsn_reg - watch_head;
   assign watch_release = m_rel_valid && (release_vc == watch_vc_reg) &&
+      (watch_released == watch_bsn_reg);
+  assign watch_offered = release_offer && (release_vc == watch_vc_reg) &&
       (watch_released == watch_bsn_reg);
 
   always_comb begin
@@ -327,7 +392,7 @@ module tro_flit_store_props #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || init_last_reg) begin
       watch_stored_reg <= 1'b0;
       watch_slot_reg   <= '0;
       watch_dest_reg   <= '0;
@@ -340,10 +405,14 @@ module tro_flit_store_props #(
     end
   end
 
-  // Cycles the watched flit has waited as the next flit of its VC
+  // Cycles the watched flit has waited as the next flit of its VC. An
+  // initialization, or a timeout and the initialization that follows it, holds
+  // the release for up to three cycles and then drops the flit, so those
+  // cycles do not count.
   always @(posedge clk) begin
     if (!rst_n || !watch_stored_reg || (watch_released != watch_bsn_reg) ||
-        (watch_release && release_ready)) begin
+        (watch_release && release_ready) || init_in || flush_in || init_last_reg ||
+        flush_last_reg) begin
       watch_wait_reg <= '0;
     end else if (watch_wait_reg != 4'hf) begin
       watch_wait_reg <= watch_wait_reg + 1'b1;
@@ -361,6 +430,56 @@ module tro_flit_store_props #(
     end
   end
 
+  // Write grant deadlines, as cycles left to the deadline cycle. A request
+  // that starts within seven cycles of the writer's last grant is due nine
+  // cycles after that grant, and any other nine cycles after it starts.
+  logic [WRITERS*4-1:0] since_grant_reg;
+  logic [WRITERS-1:0] write_waiting_reg;
+  logic [WRITERS*4-1:0] write_left_reg;
+  logic [WRITERS*4-1:0] write_left;
+  logic [WRITERS-1:0] write_late;
+
+  always_comb begin
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (write_waiting_reg[writer]) begin
+        write_left[writer*4+:4] = write_left_reg[writer*4+:4];
+      end else if (since_grant_reg[writer*4+:4] <= WRITE_REPEAT_LAST) begin
+        write_left[writer*4+:4] = WRITE_DEADLINE - since_grant_reg[writer*4+:4];
+      end else begin
+        write_left[writer*4+:4] = WRITE_DEADLINE;
+      end
+      write_late[writer] = s_wr_req[writer] && !s_wr_grant[writer] &&
+          (write_left[writer*4+:4] == 4'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int writer = 0; writer < WRITERS; writer++) begin
+      if (!rst_n) begin
+        since_grant_reg[writer*4+:4] <= 4'hf;
+        write_waiting_reg[writer] <= 1'b0;
+        write_left_reg[writer*4+:4] <= 4'd0;
+      end else begin
+        if (s_wr_grant[writer]) begin
+          since_grant_reg[writer*4+:4] <= 4'd1;
+        end else if (since_grant_reg[writer*4+:4] != 4'hf) begin
+          since_grant_reg[writer*4+:4] <= since_grant_reg[writer*4+:4] + 4'd1;
+        end
+        write_waiting_reg[writer] <= s_wr_req[writer] && !s_wr_grant[writer];
+        if (write_left[writer*4+:4] != 4'd0) begin
+          write_left_reg[writer*4+:4] <= write_left[writer*4+:4] - 4'd1;
+        end else begin
+          write_left_reg[writer*4+:4] <= 4'd0;
+        end
+      end
+    end
+  end
+
+  // Slot states of the store's table, read for the release
+  logic [SLOTS*3-1:0] table_state;
+
+  assign table_state = u_store.state_reg;
+
   // Environment
   m_start_in_reset :
   assume property (@(posedge clk) !first_cycle_reg || !rst_n);
@@ -370,6 +489,10 @@ module tro_flit_store_props #(
   assume property (@(posedge clk) !(m_rel_valid && !release_ready &&
       (ready_wait_reg == 2'(READY_WAIT_MAX))));
 
+  // A bundle timeout is followed by the bundle's initialization
+  m_flush_then_init :
+  assume property (@(posedge clk) first_cycle_reg || !rst_n || !flush_last_reg || init_in);
+
   // Ownership: a write is granted a slot that exists and that nobody owns
   a_grant_slot_range :
   assert property (@(posedge clk) first_cycle_reg || !rst_n || !(|s_wr_grant) ||
@@ -377,12 +500,22 @@ module tro_flit_store_props #(
 
   a_grant_slot_free :
   assert property (@(posedge clk) first_cycle_reg || !rst_n || !(|s_wr_grant) ||
-      (owner_reg[s_wr_slot[INDEX_W-1:0]*3+:3] == OWNER_FREE));
+      (owner_reg[s_wr_slot[INDEX_W-1:0]*3+:3] == OWNER_FREE) ||
+      (owner_reg[s_wr_slot[INDEX_W-1:0]*3+:3] == OWNER_DROPPED));
+
+  // Every writer is granted by its deadline
+  a_write_deadline :
+  assert property (@(posedge clk) first_cycle_reg || !rst_n || !(|write_late));
 
   // Only a stored flit is offered to the switch, and only once
   a_release_stored :
   assert property (@(posedge clk) first_cycle_reg || !rst_n || !m_rel_valid ||
       ((m_rel[SLOT_W-1:0] < SLOT_W'(SLOTS)) && (owner_reg[release_slot*3+:3] == OWNER_WINDOW)));
+
+  // The offered slot is still held in the table, so nothing has freed it
+  a_release_held :
+  assert property (@(posedge clk) first_cycle_reg || !rst_n || !m_rel_valid ||
+      (table_state[m_rel[SLOT_W-1:0]*3+:3] == 3'd2));
 
   // The watched commit is classified against the next BSN to release
   a_watch_outcome :
@@ -405,7 +538,7 @@ module tro_flit_store_props #(
   a_watch_kept :
   assert property (@(posedge clk) first_cycle_reg || !rst_n || !watch_stored_reg ||
       ((owner_reg[watch_slot_reg*3+:3] == OWNER_WINDOW) &&
-       (watch_release || (watch_distance < BSN_W'(WINDOW)))));
+       (watch_offered || (watch_distance < BSN_W'(WINDOW)))));
 
   // Once it is the next flit of its VC, the switch takes it within RELEASE_BOUND cycles
   a_watch_progress :
@@ -423,6 +556,9 @@ module tro_flit_store_props #(
       c_slot_read_back :
       cover (reader_busy_reg[1] && s_rd_valid[1] && (reader_words_reg[5:3] == 3'd1));
       c_watch_waits : cover ((watch_wait_reg == 4'd4) && watch_release && release_ready);
+      c_init_drops_offer : cover (init_in && u_store.u_reorder.rel_valid_reg && !release_ready);
+      c_flush_then_init : cover (init_in && flush_last_reg && u_store.u_reorder.rel_valid_reg);
+      c_release_after_init : cover (release_taken && init_seen_reg && !init_in && !init_last_reg);
     end
   end
 
