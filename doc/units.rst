@@ -225,7 +225,9 @@ The soft flit check keeps a data flit only if the bundle of its path runs, with 
 Write and read ports of the flit store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse that comes with the slot on the shared ``s_wr_slot``. The store grants one writer a cycle, the writer with the earliest deadline first. A request raised by cycle G + 7 of the writer's previous grant G is due in G + 9, and any other request nine cycles after the cycle it is raised, so a writer that asks again at G + 5 gets one grant in nine cycles however the other writers ask. Each writer carries the cycle its deadline counts from, and an age matrix of the nine writers orders them by it, with requests raised in the same cycle taken in writer order. The deadline holds in every cycle in which the store has a free slot ready, which the slot per writer that the credits never lend out is there to give. A round robin does not keep it: a writer granted in G that asks again in G + 7, together with eight writers asking for the first time, would be granted in G + 16 after them, and a writer that is passed over while it is not asking can wait ten cycles from its last grant even when it asks again at G + 5. The writer then drives payload word k with ``m_wr_valid`` in cycle G + 1 + k, where G is the grant cycle, so the six words go to banks 0 to 5 on consecutive cycles. The grant never comes in the first cycle of a request, and a writer raises its next request no earlier than cycle G + 5, while word 4 is on the bus. One writer's grants are therefore at least six cycles apart, and a stream can follow the previous one without a gap. Link receive raises its next request in cycle G + 5 when a frame is waiting, so with no other writer its frames follow each other every six cycles. The soft flit check raises its next request only after its last word. When the flit check has finished it raises ``m_commit_valid`` with ``keep`` low to free the slot, or high with the bundle, VC, BSN and destination, and holds it until ``m_commit_done``. The store takes one commit a cycle and gives its outcome (stored, duplicate, beyond credit or old duplicate) on the shared outcome bus with ``m_commit_done``. A commit may come before the last word is written.
+A writer raises ``m_wr_req`` and waits for ``m_wr_grant``, a one-cycle pulse that comes with the slot on the shared ``s_wr_slot``. The store grants one writer a cycle. The writer then drives payload word k with ``m_wr_valid`` in cycle G + 1 + k, where G is the grant cycle, so the six words go to banks 0 to 5 on consecutive cycles. The grant never comes in the first cycle of a request, and a writer raises its next request no earlier than cycle G + 5, while word 4 is on the bus. One writer's grants are therefore at least six cycles apart, and a stream can follow the previous one without a gap. Link receive raises its next request in cycle G + 5 when a frame is waiting, so with no other writer its frames follow each other every six cycles. The soft flit check raises its next request only after its last word. When the flit check has finished it raises ``m_commit_valid`` with ``keep`` low to free the slot, or high with the bundle, VC, BSN and destination, and holds it until ``m_commit_done``. The store takes one commit a cycle and gives its outcome (stored, duplicate, beyond credit or old duplicate) on the shared outcome bus with ``m_commit_done``. A commit may come before the last word is written.
+
+The store serves the writers earliest deadline first. A request raised by cycle G + 7 of the writer's previous grant G is due in G + 9, and any other request nine cycles after the cycle it is raised, so a writer that asks again at G + 5 gets one grant in nine cycles however the other writers ask. Each writer carries the cycle its deadline counts from, and an age matrix of the nine writers orders them by it. A grant puts its writer behind every other, and so does a request raised after G + 7, and requests of that kind raised in the same cycle are ordered by writer number. The deadline holds in every cycle in which the store has a free slot ready, which the slot per writer that the credits never lend out is there to give. A round robin would not keep it. A writer granted in G that asks again in G + 7, together with eight writers asking for the first time, would be granted in G + 16 after them, and a writer that is passed over while it is not asking can wait ten cycles from its last grant even when it asks again at G + 5.
 
 A reader raises ``m_rd_req`` with the slot and holds it until ``m_rd_grant``, a one-cycle pulse. Payload word k then arrives with ``m_rd_valid`` in cycle G + 2 + k on the reader's own data bus, with no backpressure. The slot is freed and its credit returned once the read ends.
 
