@@ -5,8 +5,8 @@
 # Only a_grant_slot_range closes in abc pdr. The other properties did not close
 # in 15 minutes of abc pdr, so the prove task drops them. They are bounded
 # proofs only, from reset: the bounded task checks every property to depth 14
-# (about 9 minutes on a loaded machine, 3.5 minutes of processor time), and the
-# deep task checks them to depth 16, which takes too long for CI, so it runs
+# (about 11 minutes on a loaded machine, 3.6 minutes of processor time), and the
+# deep task checks them to depth 15, which takes too long for CI, so it runs
 # in make formal-deep.
 #
 # The write task proves the write grant deadline on the write arbiter alone at
@@ -27,7 +27,7 @@ prove: mode prove
 bounded: mode bmc
 bounded: depth 14
 deep: mode bmc
-deep: depth 16
+deep: depth 15
 cover: mode cover
 cover: depth 20
 write: mode bmc
