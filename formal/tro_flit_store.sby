@@ -3,7 +3,8 @@
 # boxes, because no property reads the payload.
 #
 # Only a_grant_slot_range closes in abc pdr. The other properties did not close
-# in 15 minutes of abc pdr, so the prove task drops them. They are bounded
+# in 15 minutes of abc pdr, tried while the initialization and timeout inputs
+# were still tied low, so the prove task drops them. They are bounded
 # proofs only, from reset: the bounded task checks every property to depth 14
 # (about 11 minutes on a loaded machine, 3.6 minutes of processor time), and the
 # deep task checks them to depth 15, which takes too long for CI, so it runs
