@@ -410,3 +410,32 @@ Later findings
        than its input's, a release from b to b across a timeout and a
        release waiting across two pulses have no bin of their own and are
        not covered yet.
+   * - LF-7
+     - The flit store served writers round robin, starting after the last
+       writer granted. Writer 0 is granted in cycle G and asks again in
+       G + 7, in the same cycle as the eight other writers, whose last
+       grants lie far back. The round robin grants the other eight first
+       and writer 0 in G + 16, where the unit interfaces promise G + 9.
+       A writer can also be passed over while it is not asking: with
+       writer 8 granted in G + 1 and writers 1 to 4 in the next four
+       cycles, writer 0 asking again in G + 5 waits behind writers 5 to 8
+       and is granted in G + 10. Link receive's two payload buffers are
+       sized for one grant in nine cycles during a burst of blocks every 8
+       cycles, so under this contention a frame can arrive with both
+       buffers in use. Found by the new write deadline assertion of the
+       flit store checker on the directed case of the ``flit_store`` bench
+       (G + 16), and by reasoning for the G + 10 case. No top-level run
+       has shown it.
+     - Link receive overrun under write contention at line rate
+     - Writers are served earliest deadline first (interface
+       specification, Resource conflicts; unit interfaces, Write and read
+       ports of the flit store). Each writer carries the cycle its
+       deadline counts from, its last grant for a request raised by
+       G + 7 and the request's own cycle otherwise, and an age matrix
+       orders the writers by it.
+     - ``flit_store`` bench, directed deadline case (failed with the round
+       robin, writer 0 granted in G + 16), and ``a_wr_deadline`` of the
+       checker on every bench and the top; ``a_write_deadline`` of the flit
+       store proof, bounded at depth 14, in the store at three writers and
+       in the write arbiter alone at nine, where a round robin fails at
+       step 13
