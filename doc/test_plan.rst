@@ -64,8 +64,10 @@ planned, and its status changes as the tests land.
      - runs
      - Classification at the window edges, a group held full, wrap,
        initialization and timeout with flits held, credits, an
-       initialization or timeout input around the start of a release, and a
-       commit at the window's far end just after the window steps
+       initialization or timeout input around the start of a release, a
+       commit at the window's far end just after the window steps, and the
+       write grant deadline of a writer that asks again seven cycles after
+       its grant while every other writer asks
    * - Soft decoder bench (``soft_decoder``)
      - runs
      - Two decoders bit-exact against the fixed-point model on 2,000 noise
@@ -131,9 +133,10 @@ planned, and its status changes as the tests land.
        map of the interface specification
    * - Formal proofs
      - runs
-     - FIFO, arbiter, flit store at 16 slots and a window of 4, replay
-       buffer at 4 data entries (``make formal``), and the deeper bounded
-       tasks outside CI (``make formal-deep``)
+     - FIFO, arbiter, flit store at 16 slots and a window of 4 with its
+       write arbiter at nine writers, replay buffer at 4 data entries
+       (``make formal``), and the deeper bounded tasks outside CI
+       (``make formal-deep``)
    * - Mutation table
      - runs
      - Rows of the common cells, adapter, encoder, hard decoder, register
@@ -906,20 +909,54 @@ The flit store is proved at the formal size of the interface specification:
 two paths, one bundle, 16 slots, three writers and a reorder window of 4. A
 harness drives the writer and reader ports as the units description gives
 them and keeps its own table of who owns each slot (a writer, the reorder
-window, the switch or a reader), built from the ports alone. The solver
-picks one VC and one BSN to watch, as the FIFO proof watches one word, and
-the harness counts the releases of each VC from reset, so it knows which BSN
-each release carries. The payload banks are black boxes, because no
-property reads the payload.
+window, the switch, a reader, or nobody once dropped), built from the ports
+alone. The solver picks one VC and one BSN to watch, as the FIFO proof
+watches one word, and the harness counts the releases of each VC from reset
+or from the last initialization, so it knows which BSN each release
+carries. The payload banks are black boxes, because no property reads the
+payload.
 
-Only the slot range closes as an unbounded proof. The other properties did
-not close in 15 minutes of PDR, so they stand as bounded proofs from reset.
-``make formal`` runs the prove task (PDR), the bounded task (every property
-to depth 14) and the cover task, which reaches every outcome of the watched
-commit, a release of the watched flit, a slot read back and a release that
-waited four cycles. ``make formal-deep`` runs the deep task, which takes the
-watched outcome and the release bound to depth 24 in about 19 minutes, too
-long for CI.
+The solver drives ``bundle_init`` and ``bundle_flush`` freely, with a
+timeout always followed by an initialization in the next cycle. The harness
+then follows the rules of the unit interfaces. In the cycle of either input
+the switch drops what it was handed, so the slots it held become dropped,
+and no reader takes a slot. A commit taken up to the initialization input is
+still classified against the old window in the next cycle, so at the end of
+that cycle every slot of the window, the offer included, becomes dropped,
+the watched flit is forgotten and the release count starts again from 0. A
+dropped slot is the store's to free, so a later grant may take it, but it
+must never be offered to the switch. For example, with ready low and BSN 0
+on offer, an initialization takes the offer off the port, the slot becomes
+dropped at the end of the next cycle, and an offer of that slot after the
+hold fails ``a_release_stored``.
+
+The write arbiter is also proved alone at full size (nine writers), for the
+write grant deadline of the unit interfaces. A request raised by G + 7 of
+the writer's last grant G is due in G + 9, and any other request nine cycles
+after it is raised. The harness counts the cycles left to each writer's
+deadline from the ports.
+
+Only the slot range closes as an unbounded proof (the prove task, PDR). The
+other properties of the store did not close in 15 minutes of PDR when the
+inputs were still tied low, and were not tried again, and the deadline at
+nine writers did not close in 20 minutes, so they stand as bounded proofs
+from reset. ``make formal`` runs the prove task, the bounded task (every
+other property to depth 14), the write task (the arbiter at nine writers to
+depth 14), the write cover task, which reaches a grant on the deadline cycle
+and all nine writers waiting at once, and the cover task to depth 20, which
+reaches every outcome of the watched commit, a release of the watched flit,
+a slot read back, a release that waited four cycles, an initialization that
+takes a standing offer off the port, a timeout followed by its
+initialization with an offer standing, and a release after an
+initialization. ``make formal-deep`` runs the deep task, every property but
+the slot range to depth 15, in about 22 minutes on a loaded machine (10
+minutes of processor time). Depth 14 is the first at which
+the round robin that the store used before fails the deadline, at three
+writers in the store (step 13) and at nine in the arbiter alone (step 13),
+as runs of both tasks on that arbiter showed. On a machine with a load
+average of about 24 on eight cores, the bounded task took 11 minutes (3.6
+minutes of processor time), the write task 8 (2.8), the cover task 3, and
+the prove and write cover tasks under one each.
 
 .. list-table::
    :header-rows: 1
@@ -932,56 +969,76 @@ long for CI.
      - A write grant names one of the 16 slots
      - Proved, unbounded
    * - ``a_grant_slot_free``
-     - A write grant names a slot that nobody owns, so every granted write
-       finds a slot and no slot is owned twice
-     - Bounded, depth 14
+     - A write grant names a slot that nobody owns or that was dropped, so
+       every granted write finds a slot and no slot is owned twice
+     - Bounded, depth 14 (15 in ``make formal-deep``)
+   * - ``a_write_deadline``
+     - Every writer is granted by its deadline
+     - Bounded, depth 14 (15 in ``make formal-deep``) at three writers,
+       and 14 at nine
    * - ``a_release_stored``
-     - A release names a slot held by the reorder window, so a flit is
-       released once and a freed or duplicate slot never
-     - Bounded, depth 14
+     - An offer names a slot held by the reorder window, so a flit is
+       released once, and a freed, duplicate or dropped slot never
+     - Bounded, depth 14 (15 in ``make formal-deep``)
+   * - ``a_release_held``
+     - The offered slot is still held in the store's slot table
+     - Bounded, depth 14 (15 in ``make formal-deep``)
    * - ``a_watch_outcome``
      - A commit of the watched BSN is stored, a duplicate, beyond credit or
        an old duplicate exactly as its distance from the head and the
        watched entry give it
-     - Bounded, depth 24
+     - Bounded, depth 14 (15 in ``make formal-deep``)
    * - ``a_watch_order``
      - The release that carries the watched BSN is the flit stored with it,
        with its destination
-     - Bounded, depth 14
+     - Bounded, depth 14 (15 in ``make formal-deep``)
    * - ``a_watch_unique``
      - The watched flit is never released in the place of another BSN
-     - Bounded, depth 14
+     - Bounded, depth 14 (15 in ``make formal-deep``)
    * - ``a_watch_kept``
      - The watched flit keeps its slot and stays within the window ahead of
-       the release until the switch takes it, so nothing stored is lost
-     - Bounded, depth 14
+       the release until the switch takes it or an initialization drops it,
+       so nothing stored is lost
+     - Bounded, depth 14 (15 in ``make formal-deep``)
    * - ``a_watch_progress``
      - Once the watched flit is the next of its VC, the switch takes it
-       within 8 cycles
-     - Bounded, depth 24
+       within 8 cycles, not counting the cycles of an initialization or
+       timeout that drops it
+     - Bounded, depth 14 (15 in ``make formal-deep``)
 
 The proof assumes the following of its environment:
 
 - Reset is applied in the first cycle and may come again at any time.
 - A writer holds its request until the grant, sends word k in cycle G + 1 +
   k, and raises its commit at any time after the grant, for the slot it was
-  given and with a fixed descriptor until done. It handles one flit at a
-  time. Keep, VC, BSN and destination are free, and the bundle is 0.
+  given and with a fixed descriptor until done. It may ask again from
+  G + 5, but only once its commit is done, so it has at most one slot that
+  it has not committed. Keep, VC, BSN and destination are free, and the
+  bundle is 0.
 - A reader requests only a slot that the switch has taken and no other
-  reader holds, one at a time, and holds the request until the grant.
+  reader holds, and holds the request until the grant. At most one reader
+  takes a slot a cycle, none in the cycle of an initialization or timeout
+  input, and the take is shown on ``taken_valid``.
 - Every destination routes to bundle 0, which stays usable, and the
-  reservations are one slot per VC. Initialization and timeouts are never
-  raised.
+  reservations are one slot per VC. With one bundle, an input of the
+  flit's output bundle is always one of its input bundle too.
 - Ready is free, except that it is never low for three cycles in a row
   while a release is offered. The readers need no fairness, because the
   release does not wait for them.
+- At nine writers, the arbiter has a free slot in every cycle, which is
+  what the slot per writer that the credits never lend out is there for.
+  Within the flit store proof's depth the store cannot run out of slots.
 
 The checker of the flit store carries the same properties as concurrent
-assertions over every slot and BSN, with initialization, timeouts and
-unrouted flits included, and the flit store bench runs them in both
-simulators. There the progress bound is four cycles per bundle and VC, and
-a wait is not counted while ready stays low for longer or an initialization
-or timeout holds the release.
+assertions over every slot and BSN, with initialization, timeouts,
+unrouted flits and every writer included (``a_wr_deadline``,
+``a_release_fresh`` and ``a_handshake_live`` among them), and the flit
+store bench and the top bench run them. There the progress bound is four
+cycles per bundle and VC, and a wait is not counted while ready stays low
+for longer or an initialization or timeout holds the release. The bench's
+directed deadline case (writer 0 asking again in G + 7 with the eight other
+writers asking for the first time) failed with the round robin that the
+store used before, which granted writer 0 in G + 16.
 
 Replay buffer proof
 ~~~~~~~~~~~~~~~~~~~
