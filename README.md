@@ -56,7 +56,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Receive adapter latency | 3 cycles (budget) | 3 cycles | `make test` (`datapath_loop`) |
 | Encoder latency | 2 cycles (budget) | 2 cycles | `make test` (`datapath_loop`) |
 | Soft decoding accuracy: fixed-point FER over the FER of a float decoder on unquantised line values, 10,000 blocks where that FER is near 1e-2 | at most 1.5 | 1.18 (unquantised float 0.0114, fixed 0.0134, seed 3, raw BER 0.0318); against a float decoder on the same 3-bit inputs 0.64 | `make accuracy` |
-| Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, release once and in order, no duplicate, nothing lost, outcome table and progress within 8 cycles bounded at depth 14 (`make formal`), outcome and progress also at 24 (`make formal-deep`) | `make formal`, `make formal-deep` |
+| Flit store formal proof at 16 slots and a window of 4, with initialization and timeout inputs free | proved | slot range unbounded (`prove`); ownership, release once and in order, no release of a freed slot or of a window older than the bundle's last initialization or timeout, no duplicate, nothing lost, outcome table, progress within 8 cycles and the write grant deadline bounded at depth 14 (`bounded`, `make formal`) and 15 (`deep`, `make formal-deep`); the write grant deadline at nine writers bounded at depth 14 (`write`, `make formal`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles and a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`); not closed unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10 and M16 left the table because their lines are gone, and M33, M34 and M35 were drawn in their place | `make mutants` |
@@ -99,7 +99,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
-| Flit store (changed) | 219,478 | 24 | 96,272 | 22 ps | 13.5 ps |
+| Flit store (changed) | 219,850 | 24 | 96,390 | 15 ps | 9.3 ps |
 | Switch scheduler (changed) | 78,396 | 0 | 10,451 | 16 ps | 57 ps |
 | Multipath scheduler (changed) | 6,344 | 0 | 813 | 15 ps | 5 ps |
 | Path manager (changed) | 26,740 | 0 | 3,213 | 12 ps | 15 ps |
@@ -141,7 +141,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches, each applied to a copy of `rtl/` and run in the simulator; a bench with a `mutant_seeds` file runs only those seeds, and every bench first passes unchanged |
 | `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions`; and every bin of every bench's covergroups, each hit on some seed or listed with its reason in `dv/coverage_gaps` |
 | `make formal` | formal proofs of the FIFO, the arbiter, the flit store and the replay buffer, with the cover tasks of the first three |
-| `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 20 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
+| `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 22 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
 | `make regress` | the top bench's mixed random test on the seeds of `dv/tb/top_link/regress_seeds` in both simulators (outside CI) |
 | `make throughput` | the top's throughput test over 100,000 cycles, in the simulator or with `THROUGHPUT_SIMULATOR=verilator` in Verilator (outside CI, about 15 minutes in the simulator) |
 | `make model` | the Murphi protocol models, each to exhaustion (outside CI) |
@@ -165,11 +165,11 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
-- Link receive's two frame buffers rely on the store's round robin granting a writer that asks again by seven cycles after its grant within nine, and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). A grant nine cycles after every request would overrun them at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
+- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-7), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. Its layout figures are from before the change. A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
-- The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof does not cover initialization, timeouts, unrouted flits or writers with more than one flit in flight. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
+- The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof drives initialization and timeouts freely but has one bundle, so an input for a flit's output bundle is always one for its input bundle too, and a waiting release meeting only its output's pulse is left to the checker in simulation. It does not cover unrouted flits or a writer that asks again before its commit is done, and the store cannot run out of slots within its depth. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
 - The replay buffer offers marked entries lowest index first, so from reasoning a higher entry can wait as long as lower ones keep being marked again. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
@@ -178,9 +178,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
 - CI takes 54 min 39 s from a fresh clone on eight cores, against the aim of half an hour. The top bench's Verilator build alone takes about half an hour beside the other checks, and the mixed random seeds run for up to 15 minutes each in the simulator. The limits on a run's wall clock are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
-- The flit store's RTL file holds about 670 lines of logic, above the house limit of about 600, and the top's about 880, nearly all of them port connections of the slices and shared units.
+- The top's RTL file holds about 880 lines of logic, above the house limit of about 600, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
-- The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof ties both inputs low, so only the checker in simulation covers the hold, and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
+- The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
 - Layout is partial. The soft flit check and the switch scheduler (at its reduced size) route clean and meet timing, but their proofs against the RTL end undecided, so they fail `make pnr` and are listed in `dv/known_failures`. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither were the replay buffer, the path manager, the receive adapter and the flit store since their RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
