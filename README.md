@@ -169,7 +169,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
-- The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof drives initialization and timeouts freely but has one bundle, so an input for a flit's output bundle is always one for its input bundle too, and a waiting release meeting only its output's pulse is left to the checker in simulation. It does not cover unrouted flits or a writer that asks again before its commit is done, and the store cannot run out of slots within its depth. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
+- The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof drives initialization and timeouts freely but has one bundle, so an input for a flit's output bundle is always one for its input bundle too, and a waiting release meeting only its output's pulse is left to the checker in simulation. It does not cover unrouted flits or a writer that asks again before its commit is done, and the store cannot run out of slots within its depth. With the inputs free each step of the proof costs about three times as much, so `make formal-deep` now takes every property to depth 15 where it took the outcome table and progress to 24 with the inputs tied low. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
 - The replay buffer offers marked entries lowest index first, so from reasoning a higher entry can wait as long as lower ones keep being marked again. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
