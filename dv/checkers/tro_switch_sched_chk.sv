@@ -29,7 +29,12 @@ module tro_switch_sched_chk #(
     input logic [BUNDLES*`TRO_VCS-1:0]           flow_limit_ok,
     input logic [BUNDLES-1:0]                    out_grant,
     input logic [BUNDLES-1:0]                    out_response,
-    input logic [4:0]                            grant_queue,
+    input logic [BUNDLES*`TRO_VCS*BUNDLES-1:0]   queue_grant,
+    input logic [BUNDLES*`TRO_VCS*BUNDLES-1:0]   queue_busy,
+    input logic [`TRO_SLOT_ID_W:0]               count_reg    [BUNDLES*`TRO_VCS*BUNDLES],
+    input logic [BUNDLES*`TRO_VCS*BUNDLES-1:0]   empty_reg,
+    input logic [BUNDLES*`TRO_VCS*BUNDLES-1:0]   single_reg,
+    input logic [BUNDLES*`TRO_VCS*BUNDLES-1:0]   pop_hit_reg,
     input logic [`TRO_SLOT_ID_W-1:0]             grant_slot,
     input logic [`TRO_BSN_W-1:0]                 grant_bsn,
     input logic                                  enqueue,
@@ -40,6 +45,16 @@ module tro_switch_sched_chk #(
   localparam int Flows = BUNDLES * Vcs;
   localparam int Queues = Flows * BUNDLES;
   localparam int CountW = `TRO_SLOT_ID_W + 1;
+
+  // Granted queue
+  logic [4:0] grant_queue;
+
+  always_comb begin
+    grant_queue = '0;
+    for (int q = 0; q < Queues; q++) begin
+      if (queue_grant[q]) grant_queue = grant_queue | 5'(q);
+    end
+  end
 
   // Release fields
   logic [`TRO_SLOT_ID_W-1:0] rel_slot;
@@ -134,6 +149,20 @@ module tro_switch_sched_chk #(
     end
   end
 
+  // Queue counts, which take in each grant one cycle late, and the busy
+  // flags formed from them, against the reference queues
+  logic [Queues-1:0] queue_state_ok;
+
+  always_comb begin
+    for (int q = 0; q < Queues; q++) begin
+      int size;
+      size = model_queue[q].size();
+      queue_state_ok[q] = (queue_busy[q] == (size != 0))
+          && (int'(count_reg[q]) - int'(pop_hit_reg[q]) == size)
+          && (empty_reg[q] == (count_reg[q] == '0)) && (single_reg[q] == (count_reg[q] == 1));
+    end
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_rel_ready && !m_grant_valid)
   else $error("tro_switch_sched: transfer offered in reset");
@@ -189,6 +218,14 @@ module tro_switch_sched_chk #(
   assert property (@(posedge clk) rst_n |-> bsn_ok)
   else $error("tro_switch_sched: BSN out of sequence");
 
+  a_queue_state :
+  assert property (@(posedge clk) rst_n |-> &queue_state_ok)
+  else $error("tro_switch_sched: queue count or busy flag differs from the queued flits");
+
+  a_pop_one :
+  assert property (@(posedge clk) rst_n |-> $onehot0(pop_hit_reg))
+  else $error("tro_switch_sched: more than one queue popped in a cycle");
+
   a_backlog :
   assert property (@(posedge clk) rst_n |-> &queue_order_ok)
   else $error("tro_switch_sched: backlog differs from the queued flits");
@@ -235,7 +272,12 @@ bind tro_switch_sched tro_switch_sched_chk #(
     .flow_limit_ok (flow_limit_ok),
     .out_grant     (out_grant),
     .out_response  (out_response),
-    .grant_queue   (grant_queue),
+    .queue_grant   (queue_grant),
+    .queue_busy    (queue_busy),
+    .count_reg     (count_reg),
+    .empty_reg     (empty_reg),
+    .single_reg    (single_reg),
+    .pop_hit_reg   (pop_hit_reg),
     .grant_slot    (grant_slot),
     .grant_bsn     (grant_bsn),
     .enqueue       (enqueue),

@@ -132,17 +132,20 @@ module tro_switch_sched #(
   // rest of its queues
   wire enqueue = rel_fire && !bundle_drop[rel_out];
 
-  // Queue state
+  // Queue state. The count of a queue does not yet include the grant of the
+  // previous cycle, which is held in pop_hit_reg, so the grant never reaches
+  // a count in its own cycle. The empty and single flags are of that count.
   reg [SLOT_W-1:0] head_reg[0:QUEUES-1];
   reg [SLOT_W-1:0] tail_reg[0:QUEUES-1];
   reg [COUNT_W-1:0] count_reg[0:QUEUES-1];
+  reg [QUEUES-1:0] empty_reg;
+  reg [QUEUES-1:0] single_reg;
   reg [SLOT_W-1:0] link_low_reg[0:SLOTS/2-1];
   reg [SLOT_W-1:0] link_high_reg[0:SLOTS/2-1];
   reg [NODE_W-1:0] slot_dest_reg[0:SLOTS-1];
 
-  // Last grant, whose queue head moves on one cycle late
-  reg pop_valid_reg;
-  reg [QUEUE_W-1:0] pop_queue_reg;
+  // Last grant, whose queue head and count move on one cycle late
+  reg [QUEUES-1:0] pop_hit_reg;
   reg [SLOT_W-1:0] pop_slot_reg;
 
   // Per output bundle and VC
@@ -176,8 +179,8 @@ module tro_switch_sched #(
     integer q;
 
     for (q = 0; q < QUEUES; q = q + 1) begin
-      queue_busy[q] = (count_reg[q] != {COUNT_W{1'b0}});
-      if (pop_valid_reg && (pop_queue_reg == q[QUEUE_W-1:0])) begin
+      queue_busy[q] = !empty_reg[q] && !(pop_hit_reg[q] && single_reg[q]);
+      if (pop_hit_reg[q]) begin
         queue_head[q*SLOT_W+:SLOT_W] = pop_successor;
       end else begin
         queue_head[q*SLOT_W+:SLOT_W] = head_reg[q];
@@ -280,9 +283,10 @@ module tro_switch_sched #(
     end
   endgenerate
 
-  // Granted queue, slot and BSN
+  // Granted queue, slot and BSN. The successor of the last grant is read
+  // late from the links, so it joins the other heads in a last select.
   reg [  QUEUES-1:0] queue_grant;
-  reg [ QUEUE_W-1:0] grant_queue;
+  reg [  SLOT_W-1:0] grant_head;
   reg [  SLOT_W-1:0] grant_slot;
   reg [   BSN_W-1:0] grant_bsn;
   reg [BUNDLE_W-1:0] grant_bundle;
@@ -292,18 +296,17 @@ module tro_switch_sched #(
     integer f;
     integer q;
 
-    grant_queue = {QUEUE_W{1'b0}};
-    grant_slot = {SLOT_W{1'b0}};
+    grant_head = {SLOT_W{1'b0}};
     grant_bsn = {BSN_W{1'b0}};
     grant_bundle = {BUNDLE_W{1'b0}};
     grant_vc = 1'b0;
     for (q = 0; q < QUEUES; q = q + 1) begin
       queue_grant[q] = flow_grant[q/BUNDLES] && input_grant[q];
       if (queue_grant[q]) begin
-        grant_queue = grant_queue | q[QUEUE_W-1:0];
-        grant_slot  = grant_slot | queue_head[q*SLOT_W+:SLOT_W];
+        grant_head = grant_head | head_reg[q];
       end
     end
+    grant_slot = (|(queue_grant & pop_hit_reg)) ? pop_successor : grant_head;
     for (f = 0; f < FLOWS; f = f + 1) begin
       if (flow_grant[f]) begin
         grant_bsn = grant_bsn | next_bsn_reg[f];
@@ -313,25 +316,45 @@ module tro_switch_sched #(
     end
   end
 
-  // Queues: enqueue on release, pop on grant, drop on bundle init
+  // Queues: enqueue on release, pop a cycle after the grant, drop on bundle
+  // init or flush. A grant in a dropped bundle is cancelled, so no pop
+  // follows a drop.
   reg [ SLOT_W-1:0] head_next     [0:QUEUES-1];
   reg [COUNT_W-1:0] count_next    [0:QUEUES-1];
+  reg [ QUEUES-1:0] empty_next;
+  reg [ QUEUES-1:0] single_next;
   reg [ QUEUES-1:0] queue_enqueue;
+  reg [ QUEUES-1:0] queue_release;
 
+  // The count and its flags are formed from the register for each outcome
+  // and chosen by the release, which arrives late. They take the release
+  // without the drop, because a drop clears them anyway. A pop never meets
+  // an empty count.
   always @* begin : queue_next
     integer q;
-    reg [COUNT_W-1:0] count_grant;
-    reg [COUNT_W-1:0] count_hold;
 
     for (q = 0; q < QUEUES; q = q + 1) begin
       queue_enqueue[q] = enqueue && (rel_queue == q[QUEUE_W-1:0]);
+      queue_release[q] = rel_fire && (rel_queue == q[QUEUE_W-1:0]);
 
-      // Both counts are formed ahead of the grant, which arrives late
-      count_grant = queue_enqueue[q] ? count_reg[q] : count_reg[q] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      count_hold = count_reg[q] + {{(COUNT_W - 1) {1'b0}}, queue_enqueue[q]};
-      count_next[q] = queue_grant[q] ? count_grant : count_hold;
+      if (queue_release[q] == pop_hit_reg[q]) begin
+        count_next[q]  = count_reg[q];
+        empty_next[q]  = (count_reg[q] == {COUNT_W{1'b0}});
+        single_next[q] = (count_reg[q] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      end else if (queue_release[q]) begin
+        count_next[q]  = count_reg[q] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        empty_next[q]  = 1'b0;
+        single_next[q] = (count_reg[q] == {COUNT_W{1'b0}});
+      end else begin
+        count_next[q]  = count_reg[q] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        empty_next[q]  = (count_reg[q] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+        single_next[q] = (count_reg[q] == {{(COUNT_W - 2) {1'b0}}, 2'd2});
+      end
+
       if (bundle_drop[q/(VCS*BUNDLES)]) begin
-        count_next[q] = {COUNT_W{1'b0}};
+        count_next[q]  = {COUNT_W{1'b0}};
+        empty_next[q]  = 1'b1;
+        single_next[q] = 1'b0;
       end
       if (queue_enqueue[q] && !queue_busy[q]) begin
         head_next[q] = rel_slot;
@@ -346,9 +369,13 @@ module tro_switch_sched #(
 
     for (q = 0; q < QUEUES; q = q + 1) begin
       if (!rst_n) begin
-        count_reg[q] <= {COUNT_W{1'b0}};
+        count_reg[q]  <= {COUNT_W{1'b0}};
+        empty_reg[q]  <= 1'b1;
+        single_reg[q] <= 1'b0;
       end else begin
-        count_reg[q] <= count_next[q];
+        count_reg[q]  <= count_next[q];
+        empty_reg[q]  <= empty_next[q];
+        single_reg[q] <= single_next[q];
       end
       head_reg[q] <= head_next[q];
       if (queue_enqueue[q]) begin
@@ -378,40 +405,76 @@ module tro_switch_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pop_valid_reg <= 1'b0;
-      pop_queue_reg <= {QUEUE_W{1'b0}};
-      pop_slot_reg  <= {SLOT_W{1'b0}};
+      pop_hit_reg  <= {QUEUES{1'b0}};
+      pop_slot_reg <= {SLOT_W{1'b0}};
     end else begin
-      pop_valid_reg <= fire;
-      pop_queue_reg <= grant_queue;
-      pop_slot_reg  <= grant_slot;
+      pop_hit_reg  <= queue_grant;
+      pop_slot_reg <= grant_slot;
     end
   end
 
-  // Backlog and the response run per output bundle. Both backlogs are
-  // formed ahead of the grant, which arrives late.
-  reg [COUNT_W-1:0] backlog_hold[0:BUNDLES-1];
-  reg [COUNT_W-1:0] backlog_less[0:BUNDLES-1];
+  // Backlogs per output bundle and per output bundle and VC. Like the queue
+  // counts they take in a grant one cycle late, and the ports show them
+  // less the last grant.
+  reg [  FLOWS-1:0] flow_pop;
+  reg [BUNDLES-1:0] bundle_pop;
 
-  always @* begin : backlog_next
+  always @* begin : pop_fold
+    integer f;
     integer o;
 
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      flow_pop[f] = |pop_hit_reg[f*BUNDLES+:BUNDLES];
+    end
     for (o = 0; o < BUNDLES; o = o + 1) begin
-      backlog_hold[o] = backlog_reg[o]
-                    + {{(COUNT_W - 1) {1'b0}}, enqueue && (rel_out == o[BUNDLE_W-1:0])};
-      backlog_less[o] = backlog_hold[o] - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      bundle_pop[o] = |flow_pop[o*VCS+:VCS];
     end
   end
 
-  always @(posedge clk) begin : output_update
+  reg [COUNT_W-1:0] flow_backlog_reg[0:FLOWS-1];
+
+  always @(posedge clk) begin : backlog_update
+    integer f;
     integer o;
 
     for (o = 0; o < BUNDLES; o = o + 1) begin
       if (!rst_n || bundle_drop[o]) begin
         backlog_reg[o] <= {COUNT_W{1'b0}};
       end else begin
-        backlog_reg[o] <= (fire && out_grant[o]) ? backlog_less[o] : backlog_hold[o];
+        backlog_reg[o] <= backlog_reg[o]
+                    + {{(COUNT_W - 1) {1'b0}}, enqueue && (rel_out == o[BUNDLE_W-1:0])}
+                    - {{(COUNT_W - 1) {1'b0}}, bundle_pop[o]};
       end
+    end
+    for (f = 0; f < FLOWS; f = f + 1) begin
+      if (!rst_n || bundle_drop[f/VCS]) begin
+        flow_backlog_reg[f] <= {COUNT_W{1'b0}};
+      end else begin
+        flow_backlog_reg[f] <= flow_backlog_reg[f]
+                    + {{(COUNT_W - 1) {1'b0}}, enqueue && ({rel_out, rel_vc} == f[BUNDLE_W:0])}
+                    - {{(COUNT_W - 1) {1'b0}}, flow_pop[f]};
+      end
+    end
+  end
+
+  genvar bundle;
+  generate
+    for (bundle = 0; bundle < BUNDLES; bundle = bundle + 1) begin : g_backlog
+      assign backlog[bundle*COUNT_W+:COUNT_W] = backlog_reg[bundle]
+          - {{(COUNT_W - 1) {1'b0}}, bundle_pop[bundle]};
+    end
+
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin : g_flow_backlog
+      assign flow_backlog[flow*COUNT_W+:COUNT_W] = flow_backlog_reg[flow]
+          - {{(COUNT_W - 1) {1'b0}}, flow_pop[flow]};
+    end
+  endgenerate
+
+  // Response run per output bundle
+  always @(posedge clk) begin : response_update
+    integer o;
+
+    for (o = 0; o < BUNDLES; o = o + 1) begin
       if (!rst_n || bundle_drop[o]) begin
         response_run_reg[o] <= 3'd0;
       end else if (fire && out_grant[o]) begin
@@ -423,34 +486,6 @@ module tro_switch_sched #(
       end
     end
   end
-
-  // Backlog per output bundle and VC
-  reg [COUNT_W-1:0] flow_backlog_reg[0:FLOWS-1];
-
-  always @(posedge clk) begin : flow_backlog_update
-    integer f;
-
-    for (f = 0; f < FLOWS; f = f + 1) begin
-      if (!rst_n || bundle_drop[f/VCS]) begin
-        flow_backlog_reg[f] <= {COUNT_W{1'b0}};
-      end else begin
-        flow_backlog_reg[f] <= flow_backlog_reg[f]
-                    + {{(COUNT_W - 1) {1'b0}}, enqueue && ({rel_out, rel_vc} == f[BUNDLE_W:0])}
-                    - {{(COUNT_W - 1) {1'b0}}, flow_grant[f]};
-      end
-    end
-  end
-
-  genvar bundle;
-  generate
-    for (bundle = 0; bundle < BUNDLES; bundle = bundle + 1) begin : g_backlog
-      assign backlog[bundle*COUNT_W+:COUNT_W] = backlog_reg[bundle];
-    end
-
-    for (flow = 0; flow < FLOWS; flow = flow + 1) begin : g_flow_backlog
-      assign flow_backlog[flow*COUNT_W+:COUNT_W] = flow_backlog_reg[flow];
-    end
-  endgenerate
 
   // Credit and free events, registered; those of a bundle initialized in the
   // same cycle are dropped because they belong to the old numbering
@@ -633,13 +668,16 @@ module tro_switch_sched #(
     end
   end
 
-  // Credit and 512 checks of the next cycle, with and without a grant now
+  // Credit and 512 checks of the next cycle, with and without a grant now.
+  // A grant moves the next BSN one up, so both checks of the grant come from
+  // the same two differences by compares against their edge values, and no
+  // carry chain waits for the grant.
+  localparam [BSN_W-1:0] GAP_TOP = {BSN_W{1'b1}};
+  localparam [BSN_W-1:0] GAP_HALF = {1'b0, {(BSN_W - 1) {1'b1}}};
+
   reg [BSN_W-1:0] oldest_next[0:FLOWS-1];
-  reg [BSN_W-1:0] bsn_step;
-  reg [BSN_W-1:0] credit_gap_stay;
-  reg [BSN_W-1:0] credit_gap_step;
-  reg [BSN_W-1:0] ahead_stay;
-  reg [BSN_W-1:0] ahead_step;
+  reg [BSN_W-1:0] credit_gap;
+  reg [BSN_W-1:0] ahead;
   reg [FLOWS-1:0] credit_ok_stay;
   reg [FLOWS-1:0] credit_ok_step;
   reg [FLOWS-1:0] limit_ok_stay;
@@ -653,15 +691,12 @@ module tro_switch_sched #(
       if ((oldest_reg[f] != next_bsn_reg[f]) && !outstanding_reg[f][oldest_reg[f][MAP_W-1:0]]) begin
         oldest_next[f] = oldest_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
       end
-      bsn_step = next_bsn_reg[f] + {{(BSN_W - 1) {1'b0}}, 1'b1};
-      credit_gap_stay = next_bsn_reg[f] - credit_next[f];
-      credit_gap_step = bsn_step - credit_next[f];
-      ahead_stay = next_bsn_reg[f] - oldest_next[f];
-      ahead_step = bsn_step - oldest_next[f];
-      credit_ok_stay[f] = credit_gap_stay[BSN_W-1];
-      credit_ok_step[f] = credit_gap_step[BSN_W-1];
-      limit_ok_stay[f] = !ahead_stay[BSN_W-1];
-      limit_ok_step[f] = !ahead_step[BSN_W-1];
+      credit_gap = next_bsn_reg[f] - credit_next[f];
+      ahead = next_bsn_reg[f] - oldest_next[f];
+      credit_ok_stay[f] = credit_gap[BSN_W-1];
+      credit_ok_step[f] = (credit_gap[BSN_W-1] && (credit_gap != GAP_TOP)) || (credit_gap == GAP_HALF);
+      limit_ok_stay[f] = !ahead[BSN_W-1];
+      limit_ok_step[f] = (!ahead[BSN_W-1] && (ahead != GAP_HALF)) || (ahead == GAP_TOP);
     end
   end
 
