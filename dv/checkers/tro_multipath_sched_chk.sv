@@ -4,7 +4,8 @@
 // Properties take rst_n as sampled because the reset is synchronous.
 module tro_multipath_sched_chk #(
     parameter PATHS   = 8,
-    parameter BUNDLES = 4
+    parameter BUNDLES = 4,
+    parameter ScoreW  = 11
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -38,7 +39,9 @@ module tro_multipath_sched_chk #(
     input logic                              replay_load,
     input logic                              replay_requested,
     input logic [PATHS-1:0]                  replay_pick,
-    input logic [PATHS-1:0]                  pick_target
+    input logic [PATHS-1:0]                  pick_target,
+    input logic [PATHS-1:0]                  due_reg,
+    input logic [ScoreW:0]                   score_gain   [PATHS]
 );
 
   localparam int BundleW = `TRO_BUNDLE_ID_W;
@@ -215,6 +218,33 @@ module tro_multipath_sched_chk #(
     end
   end
 
+  // Due paths: the score after the gain is not negative. The scheduler keeps
+  // this as a register formed a cycle ahead, which must match the sign of
+  // the gain formed from its present score and weight.
+  logic [PATHS-1:0] due_now;
+  logic [PATHS-1:0] round_has_due;
+
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) due_now[p] = !score_gain[p][ScoreW];
+    for (int p = 0; p < PATHS; p++) begin
+      round_has_due[p] = 1'b0;
+      for (int o = 0; o < PATHS; o++) begin
+        if (cfg_q[o*BundleW+:BundleW] == cfg_q[p*BundleW+:BundleW] && path_usable[o] && room_q[o] && !taken_q[o] && due_now[o])
+          round_has_due[p] = 1'b1;
+      end
+    end
+  end
+
+  a_due_ahead :
+  assert property (@(posedge clk) rst_n |-> due_reg == due_now)
+  else $error("tro_multipath_sched: due flags %b, expected %b from the scores", due_reg, due_now);
+
+  // A path that is not due takes a new flit only while no path of its
+  // bundle's round is due
+  a_due_first :
+  assert property (@(posedge clk) rst_n |-> (m_desc_valid & ~due_now & round_has_due) == '0)
+  else $error("tro_multipath_sched: new flit offered to path %b ahead of a due path", m_desc_valid);
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_grant_ready && m_desc_valid == '0 && m_replay_valid == '0
       && s_replay_grant == '0 && wake_req == '0)
@@ -346,5 +376,7 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .replay_load    (replay_load),
     .replay_requested(replay_requested),
     .replay_pick    (replay_pick),
-    .pick_target    (pick_target)
+    .pick_target    (pick_target),
+    .due_reg        (due_reg),
+    .score_gain     (score_gain)
 );

@@ -70,6 +70,7 @@ module tro_multipath_sched #(
   // Round-robin state, signed, wide enough for eight paths of weight 31
   localparam SCORE_W = 11;
   localparam SUM_W = 9;
+  localparam AHEAD_W = SCORE_W + 2;
   localparam [SCORE_W-1:0] SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
   localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
@@ -412,10 +413,14 @@ module tro_multipath_sched #(
   end
 
   // Smooth weighted round robin scores, and each path's score after this
-  // round's gain
-  reg [SCORE_W-1:0] score_reg [0:PATHS-1];
-  reg [  SCORE_W:0] score_gain[0:PATHS-1];
-  reg [  PATHS-1:0] path_due;
+  // round's gain. A path is due when that score is not negative. The due
+  // flag is a register, formed a cycle ahead from the next score and the
+  // weight that the next cycle will use, because the gain's carry chain sat
+  // ahead of every offer.
+  reg [SCORE_W-1:0] score_reg[0:PATHS-1];
+  reg [SCORE_W:0] score_gain[0:PATHS-1];
+  reg [PATHS-1:0] due_reg;
+  wire [PATHS-1:0] path_due = due_reg;
 
   always @* begin : score_due
     integer p;
@@ -423,7 +428,6 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
                 + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
-      path_due[p] = !score_gain[p][SCORE_W];
     end
   end
 
@@ -442,22 +446,26 @@ module tro_multipath_sched #(
   // due, every path of the round may take the grant to keep the bundle
   // going. A due path that waits for a replay still holds the others back,
   // because its replay goes ahead at the next free payload buffer.
+  //
+  // Which of the two cases holds is known as late as the offers, so the
+  // offer and the pick are formed for both and chosen by round_due at the
+  // end.
   wire [PATHS-1:0] path_room = path_usable & room_new_reg & ~taken_reg;
   wire [PATHS-1:0] path_turn = path_room & ~replay_block;
-  reg  [PATHS-1:0] path_may;
+  wire [PATHS-1:0] open_any = path_turn & m_desc_ready;
+  wire [PATHS-1:0] open_due = open_any & path_due;
+  reg  [PATHS-1:0] round_due;
 
   always @* begin : due_rule
     integer p;
 
     for (p = 0; p < PATHS; p = p + 1) begin
-      path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & path_room & path_due));
+      round_due[p] = |(same_bundle[p*PATHS+:PATHS] & path_room & path_due);
     end
   end
 
-  wire [  PATHS-1:0] path_open = path_turn & m_desc_ready & path_may;
-
   // Room per output bundle
-  reg  [BUNDLES-1:0] bundle_room;
+  reg [BUNDLES-1:0] bundle_room;
 
   always @* begin : room
     integer b;
@@ -470,9 +478,9 @@ module tro_multipath_sched #(
   // Two held grants per output bundle, the head offered and a spare behind
   // it. The path is picked when the head is offered.
   reg [BUNDLES-1:0] hold_valid_reg;
-  reg [DESC_W-1:0] hold_desc_reg[0:BUNDLES-1];
+  reg [ DESC_W-1:0] hold_desc_reg   [0:BUNDLES-1];
   reg [BUNDLES-1:0] spare_valid_reg;
-  reg [DESC_W-1:0] spare_desc_reg[0:BUNDLES-1];
+  reg [ DESC_W-1:0] spare_desc_reg  [0:BUNDLES-1];
 
   // Round-robin priority of the shared offer bus
   reg [BUNDLES-1:0] offer_mask_reg;
@@ -480,20 +488,44 @@ module tro_multipath_sched #(
   // A held grant is dropped in the cycle its bundle is initialized or
   // flushed, so it is neither offered nor taken then
   reg [BUNDLES-1:0] hold_ready;
+  reg [  PATHS-1:0] open_path;
 
   always @* begin : hold_state
+    integer p;
     integer b;
 
+    for (p = 0; p < PATHS; p = p + 1) begin
+      open_path[p] = round_due[p] ? open_due[p] : open_any[p];
+    end
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && (|(bundle_paths[b] & path_open));
+      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && (|(bundle_paths[b] & open_path));
     end
   end
 
-  wire [BUNDLES-1:0] rr_masked = hold_ready & offer_mask_reg;
-  wire [BUNDLES-1:0]  offer_select = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
-        : (hold_ready & (~hold_ready + 1'b1));
+  // Bus order: a bundle in the round-robin mask goes ahead of one outside
+  // it, and the lower bundle goes first among alike ones. The order comes
+  // from registers, so an offer waits on the bundles ahead of it in one
+  // flat OR and not on a chain of priority.
+  reg [BUNDLES-1:0] offer_select;
 
-  reg [PATHS-1:0] select_paths;
+  always @* begin : offer_order
+    integer a;
+    integer b;
+    reg ahead;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      offer_select[b] = hold_ready[b];
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        ahead = (offer_mask_reg[a] && !offer_mask_reg[b])
+                || ((offer_mask_reg[a] == offer_mask_reg[b]) && (a < b));
+        if (ahead && hold_ready[a]) begin
+          offer_select[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [ PATHS-1:0] select_paths;
   reg [DESC_W-1:0] select_desc;
 
   always @* begin : offer_mux
@@ -532,6 +564,8 @@ module tro_multipath_sched #(
   // loses the round's total. Bundles have their own paths, so all four
   // choices are made at once.
   reg [      PATHS-1:0] pick;
+  reg [      PATHS-1:0] pick_any;
+  reg [      PATHS-1:0] pick_due;
   reg [      SUM_W-1:0] total       [0:BUNDLES-1];
   reg [PATHS*PATHS-1:0] score_beats;
 
@@ -566,20 +600,38 @@ module tro_multipath_sched #(
       end
     end
     for (p = 0; p < PATHS; p = p + 1) begin
-      pick[p] = path_open[p];
+      pick_any[p] = open_any[p];
+      pick_due[p] = open_due[p];
       for (other = 0; other < PATHS; other = other + 1) begin
-        if (path_open[other] && same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
-          pick[p] = 1'b0;
+        if (same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
+          if (open_any[other]) begin
+            pick_any[p] = 1'b0;
+          end
+          if (open_due[other]) begin
+            pick_due[p] = 1'b0;
+          end
         end
       end
+      pick[p] = round_due[p] ? pick_due[p] : pick_any[p];
     end
   end
 
   // The gain is formed from registers and the weight, and the total is
-  // taken off it in parallel, because the total comes late
-  reg [SCORE_W:0] score_lose [0:PATHS-1];
+  // taken off it in parallel, because the total comes late.
+  //
+  // The due flag of the next cycle is the sign of the next score plus the
+  // incoming weight, formed for each way the score can go. A clamped score
+  // keeps its sign after any weight is added, so the sums skip the clamp
+  // and are wide enough not to wrap.
+  reg [  SCORE_W:0] score_lose [0:PATHS-1];
+  reg [  PATHS-1:0] due_hold;
+  reg [  PATHS-1:0] due_gain;
+  reg [  PATHS-1:0] due_lose;
 
-  reg [SUM_W-1:0] path_total;
+  reg [  SUM_W-1:0] path_total;
+  reg [AHEAD_W-1:0] ahead_hold;
+  reg [AHEAD_W-1:0] ahead_gain;
+  reg [AHEAD_W-1:0] ahead_lose;
 
   always @* begin : score_step
     integer p;
@@ -593,6 +645,15 @@ module tro_multipath_sched #(
         end
       end
       score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
+
+      ahead_hold = {{(AHEAD_W - SCORE_W) {score_reg[p][SCORE_W-1]}}, score_reg[p]}
+                + {{(AHEAD_W - WEIGHT_W) {1'b0}}, weight[p]};
+      ahead_gain = {{(AHEAD_W - SCORE_W - 1) {score_gain[p][SCORE_W]}}, score_gain[p]}
+                + {{(AHEAD_W - WEIGHT_W) {1'b0}}, weight[p]};
+      ahead_lose = ahead_gain - {{(AHEAD_W - SUM_W) {1'b0}}, path_total};
+      due_hold[p] = !ahead_hold[AHEAD_W-1];
+      due_gain[p] = !ahead_gain[AHEAD_W-1];
+      due_lose[p] = !ahead_lose[AHEAD_W-1];
     end
   end
 
@@ -658,8 +719,12 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       if (!rst_n || !path_usable[p]) begin
         score_reg[p] <= {SCORE_W{1'b0}};
+        due_reg[p]   <= 1'b1;
       end else if (score_move[p] && path_room[p]) begin
         score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+        due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
+      end else begin
+        due_reg[p] <= due_hold[p];
       end
     end
   end
