@@ -196,7 +196,7 @@ The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DE
 
 ``out_room`` is a register. It is high in cycle t when, in cycle t - 1, one of the bundle's usable paths had room and at most one of the bundle's two holding registers was full after that cycle's grant and offer. The switch may grant the bundle in cycle t, and the grant arrives in cycle t + 1. The switch never grants one bundle in two cycles in a row, because its own grant is still in its output buffer, so the grant of cycle t - 1 is already counted and every grant finds a free holding register. The bundle can still take a grant every other cycle, as before.
 
-The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores.
+The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores. A bundle shows no grant in a cycle in which one of its paths becomes usable or stops being usable. The round, the scores and the pick are therefore formed from the usable flags of the previous cycle, which equal the present ones whenever the bundle shows a grant, and a path that stops being usable is still kept from new flits in that cycle.
 
 A replay request goes to the usable path of its bundle, other than the path of its current transmission, with the lowest rank. The rank is, from the most significant part: DEGRADED (``path_state``), the health figure (``path_health``) and the distance of the path's ``path_position`` from the first position after the one that took the bundle's last replay, counted upward modulo four. The scheduler registers ``path_health`` and registers the choice as well, so the figure used is two cycles old. Before the bundle's first replay position 0 comes first. For example, with paths at positions 0, 1 and 2 of equal health and the last replay taken at position 1, a replay whose current transmission went out at position 0 goes to position 2.
 
