@@ -235,6 +235,27 @@ module tro_multipath_sched_chk #(
     end
   end
 
+  // A bundle in which a path became usable or stopped being usable in this
+  // cycle shows no grant
+  logic [PATHS-1:0] usable_held;
+  logic [PATHS-1:0] usable_moved;
+
+  always @(posedge clk) usable_held <= rst_n ? path_usable : '0;
+
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) begin
+      usable_moved[p] = 1'b0;
+      for (int o = 0; o < PATHS; o++) begin
+        if (cfg_q[o*BundleW+:BundleW] == cfg_q[p*BundleW+:BundleW] && path_usable[o] != usable_held[o])
+          usable_moved[p] = 1'b1;
+      end
+    end
+  end
+
+  a_desc_steady :
+  assert property (@(posedge clk) rst_n |-> (m_desc_valid & usable_moved) == '0)
+  else $error("tro_multipath_sched: new flit offered to path %b while its bundle's usable paths change", m_desc_valid);
+
   a_due_ahead :
   assert property (@(posedge clk) rst_n |-> due_reg == due_now)
   else $error("tro_multipath_sched: due flags %b, expected %b from the scores", due_reg, due_now);

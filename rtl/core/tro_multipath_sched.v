@@ -415,8 +415,8 @@ module tro_multipath_sched #(
   // Smooth weighted round robin scores, and each path's score after this
   // round's gain. A path is due when that score is not negative. The due
   // flag is a register, formed a cycle ahead from the next score and the
-  // weight that the next cycle will use, because the gain's carry chain sat
-  // ahead of every offer.
+  // weight that the next cycle will use, which keeps the gain's carry chain
+  // off the offers.
   reg [SCORE_W-1:0] score_reg[0:PATHS-1];
   reg [SCORE_W:0] score_gain[0:PATHS-1];
   reg [PATHS-1:0] due_reg;
@@ -447,31 +447,44 @@ module tro_multipath_sched #(
   // going. A due path that waits for a replay still holds the others back,
   // because its replay goes ahead at the next free payload buffer.
   //
-  // Which of the two cases holds is known as late as the offers, so the
-  // offer and the pick are formed for both and chosen by round_due at the
-  // end.
+  // A bundle shows no grant in a cycle in which one of its paths becomes
+  // usable or stops being usable, so the round, the due rule and the scores
+  // take last cycle's usable flags and come from registers alone. Only the
+  // ready, the replay wait and a change of the usable flags arrive late.
+  reg [PATHS-1:0] usable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      usable_reg <= {PATHS{1'b0}};
+    end else begin
+      usable_reg <= path_usable;
+    end
+  end
+
   wire [PATHS-1:0] path_room = path_usable & room_new_reg & ~taken_reg;
-  wire [PATHS-1:0] path_turn = path_room & ~replay_block;
-  wire [PATHS-1:0] open_any = path_turn & m_desc_ready;
-  wire [PATHS-1:0] open_due = open_any & path_due;
-  reg  [PATHS-1:0] round_due;
+  wire [PATHS-1:0] round_room = usable_reg & room_new_reg & ~taken_reg;
+  reg  [PATHS-1:0] path_may;
 
   always @* begin : due_rule
     integer p;
 
     for (p = 0; p < PATHS; p = p + 1) begin
-      round_due[p] = |(same_bundle[p*PATHS+:PATHS] & path_room & path_due);
+      path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & round_room & path_due));
     end
   end
 
-  // Room per output bundle
-  reg [BUNDLES-1:0] bundle_room;
+  wire [  PATHS-1:0] path_open = round_room & path_may & ~replay_block & m_desc_ready;
+
+  // Room per output bundle, and bundles whose usable paths stay as they were
+  reg  [BUNDLES-1:0] bundle_room;
+  reg  [BUNDLES-1:0] bundle_steady;
 
   always @* begin : room
     integer b;
 
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      bundle_room[b] = |(bundle_paths[b] & path_room);
+      bundle_room[b]   = |(bundle_paths[b] & path_room);
+      bundle_steady[b] = !(|(bundle_paths[b] & (path_usable ^ usable_reg)));
     end
   end
 
@@ -488,17 +501,13 @@ module tro_multipath_sched #(
   // A held grant is dropped in the cycle its bundle is initialized or
   // flushed, so it is neither offered nor taken then
   reg [BUNDLES-1:0] hold_ready;
-  reg [  PATHS-1:0] open_path;
 
   always @* begin : hold_state
-    integer p;
     integer b;
 
-    for (p = 0; p < PATHS; p = p + 1) begin
-      open_path[p] = round_due[p] ? open_due[p] : open_any[p];
-    end
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && (|(bundle_paths[b] & open_path));
+      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && bundle_steady[b]
+                && (|(bundle_paths[b] & path_open));
     end
   end
 
@@ -506,37 +515,74 @@ module tro_multipath_sched #(
   // it, and the lower bundle goes first among alike ones. The order comes
   // from registers, so an offer waits on the bundles ahead of it in one
   // flat OR and not on a chain of priority.
-  reg [BUNDLES-1:0] offer_select;
+  reg [BUNDLES*BUNDLES-1:0] bus_ahead;
+  reg [        BUNDLES-1:0] offer_select;
 
   always @* begin : offer_order
     integer a;
     integer b;
-    reg ahead;
 
     for (b = 0; b < BUNDLES; b = b + 1) begin
       offer_select[b] = hold_ready[b];
       for (a = 0; a < BUNDLES; a = a + 1) begin
-        ahead = (offer_mask_reg[a] && !offer_mask_reg[b])
+        bus_ahead[a*BUNDLES+b] = (offer_mask_reg[a] && !offer_mask_reg[b])
                 || ((offer_mask_reg[a] == offer_mask_reg[b]) && (a < b));
-        if (ahead && hold_ready[a]) begin
+        if (bus_ahead[a*BUNDLES+b] && hold_ready[a]) begin
           offer_select[b] = 1'b0;
         end
       end
     end
   end
 
-  reg [ PATHS-1:0] select_paths;
-  reg [DESC_W-1:0] select_desc;
+  reg [PATHS-1:0] select_paths;
 
-  always @* begin : offer_mux
+  always @* begin : offer_paths
     integer b;
 
     select_paths = {PATHS{1'b0}};
-    select_desc  = {DESC_W{1'b0}};
     for (b = 0; b < BUNDLES; b = b + 1) begin
       if (offer_select[b]) begin
         select_paths = select_paths | bundle_paths[b];
-        select_desc  = select_desc | hold_desc_reg[b];
+      end
+    end
+  end
+
+  // Offer data. The held grants are put in bus order from registers, and
+  // the readiness, which comes late, steers only a short chain of selects
+  // from the last place to the first. With nothing ready the bus shows the
+  // last place's grant, which no path takes.
+  reg [ DESC_W-1:0] place_desc  [0:BUNDLES-1];
+  reg [BUNDLES-1:0] place_ready;
+  reg [ DESC_W-1:0] select_desc;
+
+  always @* begin : offer_data
+    integer a;
+    integer b;
+    integer k;
+    integer place;
+
+    for (k = 0; k < BUNDLES; k = k + 1) begin
+      place_desc[k]  = {DESC_W{1'b0}};
+      place_ready[k] = 1'b0;
+    end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      place = 0;
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        if (bus_ahead[a*BUNDLES+b]) begin
+          place = place + 1;
+        end
+      end
+      for (k = 0; k < BUNDLES; k = k + 1) begin
+        if (place == k) begin
+          place_desc[k]  = place_desc[k] | hold_desc_reg[b];
+          place_ready[k] = place_ready[k] | hold_ready[b];
+        end
+      end
+    end
+    select_desc = place_desc[BUNDLES-1];
+    for (k = BUNDLES - 2; k >= 0; k = k - 1) begin
+      if (place_ready[k]) begin
+        select_desc = place_desc[k];
       end
     end
   end
@@ -564,8 +610,6 @@ module tro_multipath_sched #(
   // loses the round's total. Bundles have their own paths, so all four
   // choices are made at once.
   reg [      PATHS-1:0] pick;
-  reg [      PATHS-1:0] pick_any;
-  reg [      PATHS-1:0] pick_due;
   reg [      SUM_W-1:0] total       [0:BUNDLES-1];
   reg [PATHS*PATHS-1:0] score_beats;
 
@@ -594,30 +638,23 @@ module tro_multipath_sched #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       total[b] = {SUM_W{1'b0}};
       for (p = 0; p < PATHS; p = p + 1) begin
-        if (bundle_paths[b][p] && path_room[p]) begin
+        if (bundle_paths[b][p] && round_room[p]) begin
           total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
         end
       end
     end
     for (p = 0; p < PATHS; p = p + 1) begin
-      pick_any[p] = open_any[p];
-      pick_due[p] = open_due[p];
+      pick[p] = path_open[p];
       for (other = 0; other < PATHS; other = other + 1) begin
-        if (same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
-          if (open_any[other]) begin
-            pick_any[p] = 1'b0;
-          end
-          if (open_due[other]) begin
-            pick_due[p] = 1'b0;
-          end
+        if (path_open[other] && same_bundle[p*PATHS+other] && !score_beats[p*PATHS+other]) begin
+          pick[p] = 1'b0;
         end
       end
-      pick[p] = round_due[p] ? pick_due[p] : pick_any[p];
     end
   end
 
-  // The gain is formed from registers and the weight, and the total is
-  // taken off it in parallel, because the total comes late.
+  // The gain and the total come from registers, and both outcomes of the
+  // score are formed while the pick settles.
   //
   // The due flag of the next cycle is the sign of the next score plus the
   // incoming weight, formed for each way the score can go. A clamped score
@@ -720,7 +757,7 @@ module tro_multipath_sched #(
       if (!rst_n || !path_usable[p]) begin
         score_reg[p] <= {SCORE_W{1'b0}};
         due_reg[p]   <= 1'b1;
-      end else if (score_move[p] && path_room[p]) begin
+      end else if (score_move[p] && round_room[p]) begin
         score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
         due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
       end else begin
