@@ -410,3 +410,59 @@ Later findings
        than its input's, a release from b to b across a timeout and a
        release waiting across two pulses have no bin of their own and are
        not covered yet.
+   * - LF-7
+     - Full-size synthesis of the whole block (``make synth``, unit
+       ``tro_top``) missed the clock by 52.9 ps in its timing report from
+       the switch scheduler's queue count ``count_reg[21]`` into
+       ``count_reg[10]``, and by 39.6, 31.3 and 16.3 ps on three more count
+       bits. The path ran through the zero test of a count, the queue's and
+       the output's eligibility, the output round robin, the grant and then a
+       10-bit carry chain, because synthesis folded the grant into the
+       count's adder as a carry input. An earlier run also had a path from a
+       replay buffer's next PSN through the output room into the counts.
+       Alone, the unit had 20 ps in the layout estimate and 44.6 ps in the
+       timing report, the worst from ``out_room`` into a backlog register
+       by way of the same kind of carry chain.
+     - Timing failure at 533 MHz at full size
+     - A queue count takes in its grant one cycle late, from a registered
+       one-hot pop, so no grant reaches a count in its own cycle. The busy
+       flag of a queue comes from registered empty and single flags of that
+       count. Both backlogs take their grants the same way and their ports
+       subtract the pending pop. The grant outcomes of the credit and
+       512-BSN checks are formed by compares of the present differences
+       against their edge values instead of a second subtraction. The
+       output room, a register of the multipath scheduler since an earlier
+       change, no longer reaches the counts. Alone the unit has 49 ps in
+       the estimate and 147.4 ps in the report. The whole block has not
+       been synthesized again.
+     - ``top_link`` seeds 1 to 14, 93, 94 and 98 in the simulator with the
+       switch checker, whose ``a_queue_state`` compares every count less its
+       pending pop, and every busy flag, with the reference queues, and
+       ``a_backlog`` the backlog ports; seeds 12 and 98 gave the same
+       figures as before the change
+   * - LF-8
+     - The same whole-block run missed by 20.8 ps from the multipath
+       scheduler's score ``score_reg[6]`` into a replay buffer's
+       ``free_desc_reg``: the gain's carry chain and sign, the rule that a
+       path that is not due waits for a due one, the bus choice and the
+       offer into link transmit and on into the replay buffer. Alone, the
+       unit had 15 ps in the estimate and 4.6 ps in the report, from a score
+       into a score, with the score's gain, the path's usable flag and the
+       round's total all on the way.
+     - Timing failure at 533 MHz at full size
+     - The due flag is a register, formed a cycle ahead from the next score
+       and the weight of the next cycle. A bundle shows no grant in a cycle
+       in which one of its paths becomes usable or stops being usable (unit
+       interfaces, multipath scheduler), so the round, the total and the
+       due rule come from registers. The bus order is a flat OR over the
+       bundles ahead, and the offer data are put in bus order from
+       registers and chosen by a short chain of selects. Alone the unit has
+       55.6 ps in the timing report but 6 ps in the estimate, which
+       synthesis spends on area (see Known issues). The replay
+       buffer end of the path was not touched. The whole block has not been
+       synthesized again.
+     - ``top_link`` seeds 1 to 14, 93, 94 and 98 in the simulator with the
+       multipath checker, whose ``a_due_ahead`` compares the due flags with
+       the scores, ``a_due_first`` checks the due rule from the scores and
+       the room, and ``a_desc_steady`` the new rule; seeds 12 and 98 gave
+       the same figures as before the change

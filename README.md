@@ -100,8 +100,8 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed) | 32,936 | 0 | 4,841 | 4 ps | 183 ps |
 | Flit store (changed) | 219,478 | 24 | 96,272 | 22 ps | 13.5 ps |
-| Switch scheduler (changed) | 78,396 | 0 | 10,451 | 16 ps | 57 ps |
-| Multipath scheduler (changed) | 6,344 | 0 | 813 | 15 ps | 5 ps |
+| Switch scheduler (changed) | 79,029 | 0 | 10,519 | 49 ps (20 ps before the change) | 147.4 ps (44.6 ps before) |
+| Multipath scheduler (changed) | 6,805 | 0 | 859 | 6 ps (15 ps before the change) | 55.6 ps (4.6 ps before) |
 | Path manager (changed) | 26,740 | 0 | 3,213 | 12 ps | 15 ps |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
@@ -161,6 +161,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
+- The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
