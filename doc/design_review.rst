@@ -464,5 +464,6 @@ Later findings
      - ``top_link`` seeds 1 to 14, 93, 94 and 98 in the simulator with the
        multipath checker, whose ``a_due_ahead`` compares the due flags with
        the scores, ``a_due_first`` checks the due rule from the scores and
-       the room, and ``a_desc_steady`` the new rule; seeds 12 and 98 gave
+       the room, and ``a_desc_steady`` the new rule, and seeds 40 to 47 and
+       95 to 97, whose paths change usable; seeds 12, 40, 43 and 98 gave
        the same figures as before the change
