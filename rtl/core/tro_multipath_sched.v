@@ -70,6 +70,7 @@ module tro_multipath_sched #(
   // Round-robin state, signed, wide enough for eight paths of weight 31
   localparam SCORE_W = 11;
   localparam SUM_W = 9;
+  localparam AHEAD_W = SCORE_W + 2;
   localparam [SCORE_W-1:0] SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
   localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
@@ -412,10 +413,14 @@ module tro_multipath_sched #(
   end
 
   // Smooth weighted round robin scores, and each path's score after this
-  // round's gain
-  reg [SCORE_W-1:0] score_reg [0:PATHS-1];
-  reg [  SCORE_W:0] score_gain[0:PATHS-1];
-  reg [  PATHS-1:0] path_due;
+  // round's gain. A path is due when that score is not negative. The due
+  // flag is a register, formed a cycle ahead from the next score and the
+  // weight that the next cycle will use, which keeps the gain's carry chain
+  // off the offers.
+  reg [SCORE_W-1:0] score_reg[0:PATHS-1];
+  reg [SCORE_W:0] score_gain[0:PATHS-1];
+  reg [PATHS-1:0] due_reg;
+  wire [PATHS-1:0] path_due = due_reg;
 
   always @* begin : score_due
     integer p;
@@ -423,7 +428,6 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       score_gain[p] = {score_reg[p][SCORE_W-1], score_reg[p]}
                 + {{(SCORE_W + 1 - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
-      path_due[p] = !score_gain[p][SCORE_W];
     end
   end
 
@@ -442,37 +446,54 @@ module tro_multipath_sched #(
   // due, every path of the round may take the grant to keep the bundle
   // going. A due path that waits for a replay still holds the others back,
   // because its replay goes ahead at the next free payload buffer.
+  //
+  // A bundle shows no grant in a cycle in which one of its paths becomes
+  // usable or stops being usable, so the round, the due rule and the scores
+  // take last cycle's usable flags and come from registers alone. Only the
+  // ready, the replay wait and a change of the usable flags arrive late.
+  reg [PATHS-1:0] usable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      usable_reg <= {PATHS{1'b0}};
+    end else begin
+      usable_reg <= path_usable;
+    end
+  end
+
   wire [PATHS-1:0] path_room = path_usable & room_new_reg & ~taken_reg;
-  wire [PATHS-1:0] path_turn = path_room & ~replay_block;
+  wire [PATHS-1:0] round_room = usable_reg & room_new_reg & ~taken_reg;
   reg  [PATHS-1:0] path_may;
 
   always @* begin : due_rule
     integer p;
 
     for (p = 0; p < PATHS; p = p + 1) begin
-      path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & path_room & path_due));
+      path_may[p] = path_due[p] || !(|(same_bundle[p*PATHS+:PATHS] & round_room & path_due));
     end
   end
 
-  wire [  PATHS-1:0] path_open = path_turn & m_desc_ready & path_may;
+  wire [  PATHS-1:0] path_open = round_room & path_may & ~replay_block & m_desc_ready;
 
-  // Room per output bundle
+  // Room per output bundle, and bundles whose usable paths stay as they were
   reg  [BUNDLES-1:0] bundle_room;
+  reg  [BUNDLES-1:0] bundle_steady;
 
   always @* begin : room
     integer b;
 
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      bundle_room[b] = |(bundle_paths[b] & path_room);
+      bundle_room[b]   = |(bundle_paths[b] & path_room);
+      bundle_steady[b] = !(|(bundle_paths[b] & (path_usable ^ usable_reg)));
     end
   end
 
   // Two held grants per output bundle, the head offered and a spare behind
   // it. The path is picked when the head is offered.
   reg [BUNDLES-1:0] hold_valid_reg;
-  reg [DESC_W-1:0] hold_desc_reg[0:BUNDLES-1];
+  reg [ DESC_W-1:0] hold_desc_reg   [0:BUNDLES-1];
   reg [BUNDLES-1:0] spare_valid_reg;
-  reg [DESC_W-1:0] spare_desc_reg[0:BUNDLES-1];
+  reg [ DESC_W-1:0] spare_desc_reg  [0:BUNDLES-1];
 
   // Round-robin priority of the shared offer bus
   reg [BUNDLES-1:0] offer_mask_reg;
@@ -485,26 +506,83 @@ module tro_multipath_sched #(
     integer b;
 
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && (|(bundle_paths[b] & path_open));
+      hold_ready[b] = hold_valid_reg[b] && !bundle_init[b] && bundle_steady[b]
+                && (|(bundle_paths[b] & path_open));
     end
   end
 
-  wire [BUNDLES-1:0] rr_masked = hold_ready & offer_mask_reg;
-  wire [BUNDLES-1:0]  offer_select = (|rr_masked) ? (rr_masked & (~rr_masked + 1'b1))
-        : (hold_ready & (~hold_ready + 1'b1));
+  // Bus order: a bundle in the round-robin mask goes ahead of one outside
+  // it, and the lower bundle goes first among alike ones. The order comes
+  // from registers, so an offer waits on the bundles ahead of it in one
+  // flat OR and not on a chain of priority.
+  reg [BUNDLES*BUNDLES-1:0] bus_ahead;
+  reg [        BUNDLES-1:0] offer_select;
+
+  always @* begin : offer_order
+    integer a;
+    integer b;
+
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      offer_select[b] = hold_ready[b];
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        bus_ahead[a*BUNDLES+b] = (offer_mask_reg[a] && !offer_mask_reg[b])
+                || ((offer_mask_reg[a] == offer_mask_reg[b]) && (a < b));
+        if (bus_ahead[a*BUNDLES+b] && hold_ready[a]) begin
+          offer_select[b] = 1'b0;
+        end
+      end
+    end
+  end
 
   reg [PATHS-1:0] select_paths;
-  reg [DESC_W-1:0] select_desc;
 
-  always @* begin : offer_mux
+  always @* begin : offer_paths
     integer b;
 
     select_paths = {PATHS{1'b0}};
-    select_desc  = {DESC_W{1'b0}};
     for (b = 0; b < BUNDLES; b = b + 1) begin
       if (offer_select[b]) begin
         select_paths = select_paths | bundle_paths[b];
-        select_desc  = select_desc | hold_desc_reg[b];
+      end
+    end
+  end
+
+  // Offer data. The held grants are put in bus order from registers, and
+  // the readiness, which comes late, steers only a short chain of selects
+  // from the last place to the first. With nothing ready the bus shows the
+  // last place's grant, which no path takes.
+  reg [ DESC_W-1:0] place_desc  [0:BUNDLES-1];
+  reg [BUNDLES-1:0] place_ready;
+  reg [ DESC_W-1:0] select_desc;
+
+  always @* begin : offer_data
+    integer a;
+    integer b;
+    integer k;
+    integer place;
+
+    for (k = 0; k < BUNDLES; k = k + 1) begin
+      place_desc[k]  = {DESC_W{1'b0}};
+      place_ready[k] = 1'b0;
+    end
+    for (b = 0; b < BUNDLES; b = b + 1) begin
+      place = 0;
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        if (bus_ahead[a*BUNDLES+b]) begin
+          place = place + 1;
+        end
+      end
+      for (k = 0; k < BUNDLES; k = k + 1) begin
+        if (place == k) begin
+          place_desc[k]  = place_desc[k] | hold_desc_reg[b];
+          place_ready[k] = place_ready[k] | hold_ready[b];
+        end
+      end
+    end
+    select_desc = place_desc[BUNDLES-1];
+    for (k = BUNDLES - 2; k >= 0; k = k - 1) begin
+      if (place_ready[k]) begin
+        select_desc = place_desc[k];
       end
     end
   end
@@ -560,7 +638,7 @@ module tro_multipath_sched #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       total[b] = {SUM_W{1'b0}};
       for (p = 0; p < PATHS; p = p + 1) begin
-        if (bundle_paths[b][p] && path_room[p]) begin
+        if (bundle_paths[b][p] && round_room[p]) begin
           total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
         end
       end
@@ -575,11 +653,22 @@ module tro_multipath_sched #(
     end
   end
 
-  // The gain is formed from registers and the weight, and the total is
-  // taken off it in parallel, because the total comes late
-  reg [SCORE_W:0] score_lose [0:PATHS-1];
+  // The gain and the total come from registers, and both outcomes of the
+  // score are formed while the pick settles.
+  //
+  // The due flag of the next cycle is the sign of the next score plus the
+  // incoming weight, formed for each way the score can go. A clamped score
+  // keeps its sign after any weight is added, so the sums skip the clamp
+  // and are wide enough not to wrap.
+  reg [  SCORE_W:0] score_lose [0:PATHS-1];
+  reg [  PATHS-1:0] due_hold;
+  reg [  PATHS-1:0] due_gain;
+  reg [  PATHS-1:0] due_lose;
 
-  reg [SUM_W-1:0] path_total;
+  reg [  SUM_W-1:0] path_total;
+  reg [AHEAD_W-1:0] ahead_hold;
+  reg [AHEAD_W-1:0] ahead_gain;
+  reg [AHEAD_W-1:0] ahead_lose;
 
   always @* begin : score_step
     integer p;
@@ -593,6 +682,15 @@ module tro_multipath_sched #(
         end
       end
       score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
+
+      ahead_hold = {{(AHEAD_W - SCORE_W) {score_reg[p][SCORE_W-1]}}, score_reg[p]}
+                + {{(AHEAD_W - WEIGHT_W) {1'b0}}, weight[p]};
+      ahead_gain = {{(AHEAD_W - SCORE_W - 1) {score_gain[p][SCORE_W]}}, score_gain[p]}
+                + {{(AHEAD_W - WEIGHT_W) {1'b0}}, weight[p]};
+      ahead_lose = ahead_gain - {{(AHEAD_W - SUM_W) {1'b0}}, path_total};
+      due_hold[p] = !ahead_hold[AHEAD_W-1];
+      due_gain[p] = !ahead_gain[AHEAD_W-1];
+      due_lose[p] = !ahead_lose[AHEAD_W-1];
     end
   end
 
@@ -658,8 +756,12 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       if (!rst_n || !path_usable[p]) begin
         score_reg[p] <= {SCORE_W{1'b0}};
-      end else if (score_move[p] && path_room[p]) begin
+        due_reg[p]   <= 1'b1;
+      end else if (score_move[p] && round_room[p]) begin
         score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+        due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
+      end else begin
+        due_reg[p] <= due_hold[p];
       end
     end
   end
