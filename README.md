@@ -179,7 +179,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
-- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-7), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. Its layout figures are from before the change. A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
+- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-9), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. Its layout figures are from before the change. A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
