@@ -1030,14 +1030,45 @@ Shared slots follow demand. A bundle and VC gets one only while its credits
 granted and not yet used by a stored flit are fewer than 16 plus the number
 of its flits stored in the previous epoch of 128 cycles. The count of unused
 credits takes a grant one cycle late, so one more shared credit can follow
-the one that reaches the limit. A partner with nothing to send on a VC thus
-holds at most 17 unused credits for it, or its reservation if that is
-larger, while a VC in use is lent about as many as it stores in 128 cycles,
-which covers the credit loop. The store keeps ``PATHS`` + 1 slots (nine)
+the one that reaches the limit. A VC in use is thus lent about as many
+credits as it stores in 128 cycles, which covers the credit loop. The store
+keeps ``PATHS`` + 1 slots (nine)
 that are never granted, one per writer, so a streamed write always finds a
 slot before its flit is classified. A slot is freed, and its credit returned by a higher count, when
 the output's link transmit has read the flit, or when the flit is discarded
 at release. A duplicate or over-credit flit frees its slot without a credit.
+
+The number of unused credits that a partner can hold on one VC follows
+from these rules. Let U be the store's count for a bundle and VC (credits
+granted and not yet used by a stored flit), R its reservation (``RESERVE``)
+and S the flits of that bundle and VC stored in one epoch.
+
+* A reserved credit is granted only while the bundle and VC holds fewer than
+  R slots, so it never lifts U above R.
+* A shared credit is granted only while U is below 16 plus the S of the
+  previous epoch. A bundle and VC gets at most one credit a cycle and the
+  count sees it a cycle late, so U reaches at most 17 + S.
+* S is bounded by the writers at the line rate. The first beats of 17
+  consecutive blocks of a path span at least 136 cycles (see `PHY lanes`_),
+  so their last beats span at least 135, and a block is decoded a fixed
+  time after its last beat. At most 16 blocks of a path thus finish
+  decoding in an epoch. Link receive holds at most
+  two frames from before the epoch waiting for the store. Each soft decoder
+  spends at least one 32-cycle half-iteration on a block, so the two finish
+  at most 8 blocks in an epoch, and at most one result of each waits for
+  the soft flit check across the start of the epoch. A bundle of P paths
+  therefore stores at most 18P + 10 flits of one VC in an epoch.
+
+The partner's own count, G - n, is never above U, because U also counts
+grants still on their way to the partner and flits still on their way to
+the store. A partner thus holds at most max(R, 27 + 18P) unused credits on
+one VC, that is 45 for a bundle of one path, 63 for two and 99 for four with
+the default reservation of 16. The bound holds while the VC is busy and
+after it falls idle. Credits are never taken back, so a partner keeps what
+it was lent while busy, and for up to two epochs after its last flit the
+store goes on lending against the flits stored while it was busy. Only a
+VC that has carried nothing since its bundle was initialized stays at
+max(R, 17).
 
 Flit store
 ~~~~~~~~~~
