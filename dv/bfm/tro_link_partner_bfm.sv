@@ -201,6 +201,19 @@ module tro_link_partner_bfm
   int miscorrections;
   int miscorrections_checked;
 
+  // Check of the block's credits, off unless the bench turns it on
+  localparam int SHARE_BASE = 16;
+  localparam int CREDIT_EPOCH = 128;
+  localparam int BLOCK_CYCLES_MIN = 8;
+  localparam int FRAMES_WAITING = 2;
+  localparam int SOFT_BLOCK_MIN = 32;
+  localparam int SOFT_HELD = 2;
+  bit check_credits = 1'b0;
+  int credit_reserve = 16;
+  int credit_paths = 0;
+  int credit_unused_peak[VCS];
+  int credit_breaches = 0;
+
   loss_t loss_requests[$];
   loss_done_t losses_done[$];
   loss_t rx_loss_requests[$];
@@ -498,6 +511,10 @@ module tro_link_partner_bfm
     rx_control_valid[p] = 1'b0;
     rx_nak[p] = 1'b0;
   endtask
+
+  initial begin
+    for (int vc = 0; vc < VCS; vc++) credit_unused_peak[vc] = 0;
+  end
 
   initial begin
     for (int p = 0; p < PATHS; p++) begin
@@ -1136,6 +1153,42 @@ module tro_link_partner_bfm
     old_duplicates++;
     return OLD_DUPLICATE;
   endfunction
+
+  // Unused credits this end may hold on one VC (interface specification,
+  // Credits and BSNs): a reserved credit never lifts them above the
+  // reservation, and a shared one above 16 plus one late grant plus the
+  // flits of the previous epoch. An epoch stores at most 16 blocks of each
+  // path at the line rate and two more that link receive held, and each
+  // soft decoder finishes a block at most every 32 cycles, with one result
+  // of each waiting for the soft flit check.
+  function automatic int credit_bound();
+    int stored_max;
+    stored_max = credit_paths * (CREDIT_EPOCH / BLOCK_CYCLES_MIN + FRAMES_WAITING) +
+        `TRO_SOFT_DECODERS * CREDIT_EPOCH / SOFT_BLOCK_MIN + SOFT_HELD;
+    return credit_reserve > SHARE_BASE + 1 + stored_max ? credit_reserve :
+        SHARE_BASE + 1 + stored_max;
+  endfunction
+
+  // The bound counts every path the bundle has had since reset, because
+  // flits of a path stored in the last epoch count after it goes
+  task automatic check_credit_bound();
+    int enabled;
+    int unused;
+    if (!running()) return;
+    enabled = 0;
+    for (int p = 0; p < PATHS; p++) if (path_enable[p]) enabled++;
+    if (enabled > credit_paths) credit_paths = enabled;
+    for (int vc = 0; vc < VCS; vc++) begin
+      unused = int'(`TRO_BSN_W'(credit_limit[vc] - next_bsn[vc]));
+      if (unused > credit_unused_peak[vc]) credit_unused_peak[vc] = unused;
+      if (check_credits && unused > credit_bound()) begin
+        credit_breaches++;
+        if (credit_breaches <= 5)
+          protocol_error($sformatf("%0d unused VC %0d credits, above the bound of %0d", unused, vc,
+                                   credit_bound()));
+      end
+    end
+  endtask
 
   // Bundle initialization at this end
   task automatic initialize_bundle();
@@ -1967,6 +2020,7 @@ module tro_link_partner_bfm
       run_timers();
       update_link_state();
       power_step();
+      check_credit_bound();
       if (!hold_release) for (int vc = 0; vc < VCS; vc++) release_in_order(vc);
 
       for (int p = 0; p < path_total; p++) begin

@@ -1450,12 +1450,14 @@ module tb_top_link;
   `include "top_link_control.svh"
   `include "top_link_closure.svh"
   `include "top_link_random.svh"
+  `include "top_link_release.svh"
 
   function automatic int group_of(input int seed);
     if (seed >= SEED_SOFT && seed < SEED_POWER) return SEED_SOFT;
     if (seed >= SEED_POWER && seed < SEED_CONTROL) return SEED_POWER;
     if (seed >= SEED_CONTROL && seed < SEED_CLOSURE) return SEED_CONTROL;
     if (seed >= SEED_CLOSURE && seed < SEED_GROUPS_END) return SEED_CLOSURE;
+    if (seed >= SEED_RELEASE && seed < SEED_RELEASE_END) return SEED_RELEASE;
     if (seed >= SEED_MIXED) return SEED_MIXED;
     return 0;
   endfunction
@@ -1470,6 +1472,7 @@ module tb_top_link;
       SEED_POWER: test_name = power_test_name(seed_value - SEED_POWER);
       SEED_CONTROL: test_name = control_test_name(seed_value - SEED_CONTROL);
       SEED_CLOSURE: test_name = closure_test_name(seed_value - SEED_CLOSURE);
+      SEED_RELEASE: test_name = release_test_name(seed_value - SEED_RELEASE);
       SEED_MIXED: test_name = "random_mixed";
       TEST_SMOKE: test_name = "smoke";
       TEST_EIGHT_PATHS: test_name = "eight_paths";
@@ -1516,6 +1519,7 @@ module tb_top_link;
       SEED_POWER: power_test(seed_value - SEED_POWER);
       SEED_CONTROL: control_test(seed_value - SEED_CONTROL);
       SEED_CLOSURE: closure_test(seed_value - SEED_CLOSURE);
+      SEED_RELEASE: release_test(seed_value - SEED_RELEASE);
       SEED_MIXED: test_mixed();
       default: test_random();
     endcase

@@ -1593,17 +1593,18 @@ localparam int CLOSURE_LOAD_PATHS = 4;
 localparam int CLOSURE_LOAD_BUNDLES = 2;
 localparam int CLOSURE_BURST_FLITS = 15;
 
-// While a VC is in use its partner holds at most 16 unused credits plus the
-// flits the bundle and VC stored in the previous 128-cycle epoch, plus one
-// grant that the count takes late. An epoch stores at most one block every 8
-// cycles on each of four paths and one result every 32 cycles from each soft
-// decoder.
+// A partner holds at most 16 unused credits plus the flits the bundle and
+// VC stored in the previous 128-cycle epoch, plus one grant that the count
+// takes late. An epoch stores at most 16 blocks of each of four paths and
+// two more that link receive held from before it, and one result every 32
+// cycles from each soft decoder with one of each waiting.
 localparam int CLOSURE_SHARE_BASE = 16;
 localparam int CLOSURE_EPOCH = 128;
 localparam int CLOSURE_SOFT_BLOCK_MIN = 32;
+localparam int CLOSURE_FRAMES_WAITING = 2;
 localparam int CLOSURE_UNUSED_LIMIT = CLOSURE_SHARE_BASE + 1 +
-    CLOSURE_LOAD_PATHS * CLOSURE_EPOCH / CLOSURE_BLOCK_CYCLES +
-    `TRO_SOFT_DECODERS * CLOSURE_EPOCH / CLOSURE_SOFT_BLOCK_MIN;
+    CLOSURE_LOAD_PATHS * (CLOSURE_EPOCH / CLOSURE_BLOCK_CYCLES + CLOSURE_FRAMES_WAITING) +
+    `TRO_SOFT_DECODERS * (CLOSURE_EPOCH / CLOSURE_SOFT_BLOCK_MIN + 1);
 
 // Longest wait of a stream. Its next flit can be lost on the line into the
 // block and again on the line out, and each time go out again only when the

@@ -1,0 +1,160 @@
+// Credit bound and load moving between bundles
+
+// Seeds of this group
+localparam int SEED_RELEASE = 110;
+localparam int SEED_RELEASE_END = 111;
+
+// Every seed: the partners check their unused credits against the bound of
+// the interface specification
+for (genvar b = 0; b < BUNDLES; b++) begin : g_release_checks
+  initial begin
+    int reserve;
+    g_bundle[b].u_partner.check_credits = 1'b1;
+    if ($value$plusargs("reserve=%d", reserve)) g_bundle[b].u_partner.credit_reserve = reserve;
+  end
+end
+
+function automatic string release_test_name(input int index);
+  case (index)
+    0: return "release_load_move";
+    default: return $sformatf("release_%0d", index);
+  endcase
+endfunction
+
+task automatic release_test(input int index);
+  case (index)
+    0: release_load_move();
+    default: check(1'b0, $sformatf("no release test %0d", index));
+  endcase
+endtask
+
+// Partner figures by bundle
+
+function automatic int release_credit_bound(input int b);
+  case (b)
+    0: return `PARTNER(0).credit_bound();
+    1: return `PARTNER(1).credit_bound();
+    2: return `PARTNER(2).credit_bound();
+    default: return `PARTNER(3).credit_bound();
+  endcase
+endfunction
+
+function automatic int release_credit_peak(input int b, input int vc);
+  case (b)
+    0: return `PARTNER(0).credit_unused_peak[vc];
+    1: return `PARTNER(1).credit_unused_peak[vc];
+    2: return `PARTNER(2).credit_unused_peak[vc];
+    default: return `PARTNER(3).credit_unused_peak[vc];
+  endcase
+endfunction
+
+task automatic release_clear_peaks();
+  for (int vc = 0; vc < VCS; vc++) begin
+    `PARTNER(0).credit_unused_peak[vc] = 0;
+    `PARTNER(1).credit_unused_peak[vc] = 0;
+    `PARTNER(2).credit_unused_peak[vc] = 0;
+    `PARTNER(3).credit_unused_peak[vc] = 0;
+  end
+endtask
+
+task automatic release_source(input int b, input bit enable, input logic [NODES-1:0] mask);
+  case (b)
+    0: begin
+      g_bundle[0].u_source.enable = enable;
+      g_bundle[0].u_source.dest_mask = mask;
+    end
+    1: begin
+      g_bundle[1].u_source.enable = enable;
+      g_bundle[1].u_source.dest_mask = mask;
+    end
+    2: begin
+      g_bundle[2].u_source.enable = enable;
+      g_bundle[2].u_source.dest_mask = mask;
+    end
+    default: begin
+      g_bundle[3].u_source.enable = enable;
+      g_bundle[3].u_source.dest_mask = mask;
+    end
+  endcase
+endtask
+
+// Load moving between bundles
+
+localparam int RELEASE_MOVE_PATHS = 4;
+localparam int RELEASE_MOVE_BUNDLES = 2;
+localparam int RELEASE_MOVE_WINDOW = 4000;
+localparam int RELEASE_MOVE_HOLD = 2000;
+
+// One bundle busy in both directions, with flits to its own destinations on
+// both VCs, while the other only sends control flits. The window opens at
+// the move, so it includes the newly busy bundle's credits catching up.
+task automatic release_move_phase(input int busy, input string phase);
+  int idle;
+  longint delivered_start;
+  longint beats_start[PATHS];
+  longint beats;
+  longint delivered;
+  real capacity;
+  idle = 1 - busy;
+  release_clear_peaks();
+  release_source(idle, 1'b0, '0);
+  release_source(busy, 1'b1, dests_of(busy));
+  delivered_start = delivered_at[busy];
+  for (int p = 0; p < PATHS; p++) beats_start[p] = g_path_beats(p);
+  run_cycles(RELEASE_MOVE_WINDOW);
+
+  beats = 0;
+  for (int p = 0; p < PATHS; p++)
+    if (path_used[p] && path_bundle[p] == busy) beats += g_path_beats(p) - beats_start[p];
+  capacity = closure_capacity(beats);
+  delivered = delivered_at[busy] - delivered_start;
+  $display("top_link: %s: bundle %0d, newly busy, delivered %0.2f%% of its payload capacity over the %0d cycles after the move (%0d flits, capacity %0.0f)",
+           phase, busy, capacity == 0.0 ? 0.0 : 100.0 * delivered / capacity, RELEASE_MOVE_WINDOW,
+           delivered, capacity);
+  check(delivered > 0, $sformatf("%s: bundle %0d delivered nothing after the move", phase, busy));
+  run_cycles(RELEASE_MOVE_HOLD);
+
+  for (int b = 0; b < RELEASE_MOVE_BUNDLES; b++)
+  for (int vc = 0; vc < VCS; vc++)
+    $display("tb_top_link: %s: partner %0d (%s) held at most %0d unused VC %0d credits, bound %0d; now %0d",
+             phase, b, b == busy ? "busy" : "idle", release_credit_peak(b, vc), vc,
+             release_credit_bound(b), credit_unused[b][vc]);
+endtask
+
+task automatic release_load_move();
+  bit up;
+  bit drained;
+  logic [31:0] over_credit;
+  logic [31:0] raw;
+  clear_layout();
+  for (int p = 0; p < RELEASE_MOVE_BUNDLES * RELEASE_MOVE_PATHS; p++)
+    add_path(p, p / RELEASE_MOVE_PATHS, p % RELEASE_MOVE_PATHS);
+  route_over_bundles();
+  set_all_lines(BER_LOW, 1000, LINE_RATE_PERMILLE);
+  set_all_skews(8);
+  watchdog_limit = 80000;
+  start("bring-up", up);
+  if (!up) return;
+  // Parking is off at both ends, so the idle bundle keeps its four paths
+  power_settings(0, 4);
+  set_traffic(1'b0, 0, 500);
+  closure_burst_size(1);
+
+  release_move_phase(0, "bundle 0 busy");
+  release_move_phase(1, "moved to bundle 1");
+  release_move_phase(0, "moved back to bundle 0");
+  drain("load move", drained);
+
+  for (int b = 0; b < RELEASE_MOVE_BUNDLES; b++) begin
+    check(release_credit_bound(b) == 99, $sformatf(
+          "partner %0d takes a credit bound of %0d for a four-path bundle, not 99", b,
+          release_credit_bound(b)));
+    reg_read(reg_bundle_cnt(b, BCNT_OVER_CREDIT), over_credit);
+    check(over_credit == 0, $sformatf("bundle %0d counted %0d flits beyond credit", b, over_credit));
+    for (int vc = 0; vc < VCS; vc++)
+      $display("tb_top_link: partner %0d holds %0d unused VC %0d credits after the drain, bound %0d",
+               b, credit_unused[b][vc], vc, release_credit_bound(b));
+  end
+  reg_read(REG_IRQ_RAW, raw);
+  check(!raw[IRQ_OVER_CREDIT], $sformatf("over-credit interrupt raised, events 0x%02h", raw));
+endtask
