@@ -201,7 +201,9 @@ module tro_link_partner_bfm
   int miscorrections;
   int miscorrections_checked;
 
-  // Check of the block's credits, off unless the bench turns it on
+  // Checks of the block's side, off unless the bench turns them on. The
+  // bench copies the block's power request of each path into far_power.
+  // Times are counted in check_cycle, which no reset of this end clears.
   localparam int SHARE_BASE = 16;
   localparam int CREDIT_EPOCH = 128;
   localparam int BLOCK_CYCLES_MIN = 8;
@@ -210,9 +212,26 @@ module tro_link_partner_bfm
   localparam int SOFT_HELD = 2;
   bit check_credits = 1'b0;
   int credit_reserve = 16;
+  bit check_records = 1'b0;
+  int record_flight = 400;
+  bit far_power[PATHS];
+  longint check_cycle = 0;
   int credit_paths = 0;
   int credit_unused_peak[VCS];
   int credit_breaches = 0;
+  int record_checked = 0;
+  int record_errors = 0;
+  bit far_power_seen[PATHS];
+  longint far_down_at[PATHS];
+  longint far_up_at[PATHS];
+  longint request_last[PATHS][2];
+  longint request_before_up[PATHS][2];
+  longint request_after_up[PATHS][2];
+  int record_down_checks[PATHS];
+  int record_waking_absent[PATHS];
+  bit far_record_back[PATHS];
+  longint far_record_at[PATHS];
+  bit far_record_epoch[PATHS];
 
   loss_t loss_requests[$];
   loss_done_t losses_done[$];
@@ -514,6 +533,22 @@ module tro_link_partner_bfm
 
   initial begin
     for (int vc = 0; vc < VCS; vc++) credit_unused_peak[vc] = 0;
+    for (int p = 0; p < PATHS; p++) begin
+      far_power[p] = 1'b0;
+      far_power_seen[p] = 1'b0;
+      far_down_at[p] = 0;
+      far_up_at[p] = -1;
+      record_down_checks[p] = 0;
+      record_waking_absent[p] = 0;
+      far_record_back[p] = 1'b0;
+      far_record_at[p] = -1;
+      far_record_epoch[p] = 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        request_last[p][e] = -1;
+        request_before_up[p][e] = -1;
+        request_after_up[p][e] = -1;
+      end
+    end
   end
 
   initial begin
@@ -1190,6 +1225,96 @@ module tro_link_partner_bfm
     end
   endtask
 
+  // Edges of the block's power request on each path
+  task automatic follow_far_power();
+    for (int p = 0; p < PATHS; p++) begin
+      if (far_power[p] && !far_power_seen[p]) begin
+        far_up_at[p] = check_cycle;
+        far_record_back[p] = 1'b0;
+        for (int e = 0; e < 2; e++) begin
+          request_before_up[p][e] = request_last[p][e];
+          request_after_up[p][e]  = -1;
+        end
+      end
+      if (!far_power[p] && far_power_seen[p]) far_down_at[p] = check_cycle;
+      far_power_seen[p] = far_power[p];
+    end
+  endtask
+
+  task automatic note_request_sent(input int p, input bit epoch);
+    request_last[p][epoch] = check_cycle;
+    if (far_power_seen[p] && request_after_up[p][epoch] < 0) request_after_up[p][epoch] = check_cycle;
+  endtask
+
+  // The records of a control flit from the block (interface specification,
+  // Control flits). A missing record is zero throughout. A present one names
+  // a path that is powered at the block, and once that path has been DOWN or
+  // STANDBY it needs a request of this end of its epoch, sent from a flight
+  // before the path powered up again until before this flit arrived. Flits
+  // built before a power-down can arrive up to record_flight cycles later.
+  // A control flit that names another bundle or position than this path's
+  // is left alone, because the mismatch tests wire such paths on purpose.
+  task automatic check_control_records(input int p, input logic [`TRO_PAYLOAD_W-1:0] content);
+    logic [`TRO_CTL_RECORD_W-1:0] record;
+    logic [63:0] info;
+    int q_path;
+    bit valid;
+    bit epoch;
+    bit requested;
+    info = content[`TRO_CTL_INFO_LSB+:64];
+    for (int q = 0; q < POSITIONS; q++) begin
+      record = content[q*`TRO_CTL_RECORD_W+:`TRO_CTL_RECORD_W];
+      valid = record[`TRO_CTL_REC_VALID];
+      record_checked++;
+      if (!valid && record != '0) begin
+        record_errors++;
+        protocol_error($sformatf("path %0d: missing record of position %0d is not zero: %032h", p, q,
+                                 record));
+      end
+      if (valid && record[`TRO_CTL_REC_MAP] & 64'h1) begin
+        record_errors++;
+        protocol_error($sformatf("path %0d: record of position %0d has bit 0 of its map set", p, q));
+      end
+      if (!check_records || int'(info[`TRO_CTL_BUNDLE]) != bundle_cfg ||
+          int'(info[`TRO_CTL_POSITION]) != position_cfg[p])
+        continue;
+      q_path = path_of_position(q);
+      if (q_path == NO_PATH || check_cycle - far_down_at[q_path] < longint'(record_flight)) continue;
+
+      // Down or parked at the block
+      if (!far_power[q_path]) begin
+        record_down_checks[q_path]++;
+        if (valid) begin
+          record_errors++;
+          protocol_error($sformatf(
+                         "path %0d: record of position %0d present while its path at the block has been DOWN or STANDBY since cycle %0d",
+                         p, q, far_down_at[q_path]));
+        end
+        continue;
+      end
+
+      // Powered again: absent until an accept, then of a requested epoch
+      if (!valid) begin
+        if (!far_record_back[q_path]) record_waking_absent[q_path]++;
+        continue;
+      end
+      epoch = record[`TRO_CTL_REC_EPOCH];
+      if (!far_record_back[q_path]) begin
+        far_record_back[q_path]  = 1'b1;
+        far_record_at[q_path]    = check_cycle;
+        far_record_epoch[q_path] = epoch;
+      end
+      requested = request_before_up[q_path][epoch] >= far_up_at[q_path] - longint'(record_flight) ||
+          (request_after_up[q_path][epoch] >= 0 && request_after_up[q_path][epoch] < check_cycle);
+      if (!requested) begin
+        record_errors++;
+        protocol_error($sformatf(
+                       "path %0d: record of position %0d with epoch %0d present after its path at the block powered up at cycle %0d, before any request of that epoch",
+                       p, q, epoch, far_up_at[q_path]));
+      end
+    end
+  endtask
+
   // Bundle initialization at this end
   task automatic initialize_bundle();
     initializations++;
@@ -1366,6 +1491,9 @@ module tro_link_partner_bfm
       crc_errors++;
       return;
     end
+
+    // The block's control flits are checked whether or not they are lost here
+    if (h.kind == `TRO_KIND_CONTROL) check_control_records(p, frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W]);
     silence_count[p] = 0;
     if (mode[p] == MODE_OFF) return;
     if (trace)
@@ -1712,6 +1840,7 @@ module tro_link_partner_bfm
       info[`TRO_CTL_BUNDLE] = `TRO_BUNDLE_ID_W'(bundle_cfg);
       info[`TRO_CTL_POSITION] = `TRO_POSITION_W'(position_cfg[p]);
       info[`TRO_CTL_RESTART_REQ] = mode[p] == MODE_RESTART && restart_req[p];
+      if (info[`TRO_CTL_RESTART_REQ]) note_request_sent(p, epoch_tx[p]);
       info[`TRO_CTL_RESTART_ACK] = rx_accepted[p] &&
           (mode[p] == MODE_RESTART || partner_restart_on_path[p]);
       info[`TRO_CTL_INIT_REQ] = requesting;
@@ -1985,6 +2114,8 @@ module tro_link_partner_bfm
     new_flit_t flit;
     delivery_t out;
 
+    check_cycle++;
+    follow_far_power();
     if (!rst_n) begin
       reset_state();
       rx_lock_seen = '0;

@@ -1,22 +1,33 @@
-// Credit bound and load moving between bundles
+// Credit bound, records of parked paths and repeated losses on one path
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 111;
+localparam int SEED_RELEASE_END = 112;
 
 // Every seed: the partners check their unused credits against the bound of
-// the interface specification
+// the interface specification and every control flit of the block against
+// the rule for missing records. They learn each path's state at the block
+// from its power request, which is low exactly while the path is DOWN or
+// STANDBY.
 for (genvar b = 0; b < BUNDLES; b++) begin : g_release_checks
   initial begin
     int reserve;
     g_bundle[b].u_partner.check_credits = 1'b1;
+    g_bundle[b].u_partner.check_records = 1'b1;
     if ($value$plusargs("reserve=%d", reserve)) g_bundle[b].u_partner.credit_reserve = reserve;
+  end
+
+  always @(negedge clk) begin
+    for (int i = 0; i < POSITIONS; i++) g_bundle[b].u_partner.far_power[i] = 1'b0;
+    for (int p = 0; p < PATHS; p++)
+      if (wire_bundle[p] == b) g_bundle[b].u_partner.far_power[wire_index[p]] = phy_pwr_req[p];
   end
 end
 
 function automatic string release_test_name(input int index);
   case (index)
     0: return "release_load_move";
+    1: return "release_park_records";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -24,6 +35,7 @@ endfunction
 task automatic release_test(input int index);
   case (index)
     0: release_load_move();
+    1: release_park_records();
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -157,4 +169,88 @@ task automatic release_load_move();
   end
   reg_read(REG_IRQ_RAW, raw);
   check(!raw[IRQ_OVER_CREDIT], $sformatf("over-credit interrupt raised, events 0x%02h", raw));
+endtask
+
+// A parked path's record
+
+localparam int RELEASE_PARK_LIMIT = 20000;
+localparam int RELEASE_PARKED_HOLD = 3000;
+localparam int RELEASE_WAKE_LIMIT = 12000;
+
+function automatic int release_partner_mode(input int index);
+  return `PARTNER(0).mode[index];
+endfunction
+
+// Four paths of bundle 0 at a quarter load until one parks at both ends,
+// held parked, then full load until it is up again
+task automatic release_park_records();
+  bit up;
+  bit drained;
+  longint started;
+  longint parked_at;
+  longint up_at;
+  int parked;
+  int down_checks;
+  int waking_absent;
+  int state;
+  logic [31:0] status;
+  clear_layout();
+  for (int p = 0; p < 4; p++) add_path(p, 0, p);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, 1000);
+  power_line_rate();
+  set_all_skews(4);
+  watchdog_limit = 80000;
+  power_clear_watch();
+  start("bring-up", up);
+  if (!up) return;
+
+  set_traffic(1'b1, POWER_QUARTER_GAP, 500);
+  started = cycle;
+  parked = NONE;
+  while (cycle - started < longint'(RELEASE_PARK_LIMIT) && parked == NONE) begin
+    power_run(256);
+    for (int p = 0; p < 4; p++)
+      if (parked == NONE && power_state[p] == POWER_STATE_STANDBY &&
+          release_partner_mode(p) == POWER_PARTNER_STANDBY)
+        parked = p;
+  end
+  check(parked != NONE, $sformatf("no path parked at both ends within %0d cycles",
+                                  RELEASE_PARK_LIMIT));
+  if (parked == NONE) return;
+  parked_at = cycle;
+  down_checks = `PARTNER(0).record_down_checks[parked];
+  $display("tb_top_link: path %0d parked at both ends by cycle %0d", parked, cycle);
+  power_run(RELEASE_PARKED_HOLD);
+  check(power_state[parked] == POWER_STATE_STANDBY, $sformatf(
+        "path %0d left STANDBY within %0d cycles at low load", parked, RELEASE_PARKED_HOLD));
+  down_checks = `PARTNER(0).record_down_checks[parked] - down_checks;
+  $display("tb_top_link: %0d control flits checked for position %0d's record while it was parked",
+           down_checks, parked);
+  check(down_checks >= 10, $sformatf(
+        "only %0d control flits checked for the parked position %0d", down_checks, parked));
+
+  // Full load wakes it, and its record comes back with the new epoch
+  set_traffic(1'b1, 0, 500);
+  started = cycle;
+  while (cycle - started < longint'(RELEASE_WAKE_LIMIT) && !power_usable(parked)) power_run(128);
+  check(power_usable(parked), $sformatf("path %0d not usable %0d cycles after the load rose",
+                                        parked, RELEASE_WAKE_LIMIT));
+  run_cycles(500);
+  up_at = `PARTNER(0).far_up_at[parked];
+  waking_absent = `PARTNER(0).record_waking_absent[parked];
+  $display("tb_top_link: path %0d powered up again at partner cycle %0d; %0d control flits then carried no record for it before the first with one, at partner cycle %0d with epoch %0d; partner epoch now %0d",
+           parked, up_at, waking_absent, `PARTNER(0).far_record_at[parked],
+           `PARTNER(0).far_record_epoch[parked], `PARTNER(0).epoch_tx[parked]);
+  check(`PARTNER(0).far_record_back[parked] &&
+            `PARTNER(0).far_record_epoch[parked] == `PARTNER(0).epoch_tx[parked], $sformatf(
+        "path %0d's record after the wake: present %0d, epoch %0d, partner's new epoch %0d", parked,
+        `PARTNER(0).far_record_back[parked], `PARTNER(0).far_record_epoch[parked],
+        `PARTNER(0).epoch_tx[parked]));
+  check(waking_absent >= 1, $sformatf(
+        "no control flit checked for position %0d between its power-up and its accept", parked));
+  run_cycles(1000);
+  drain("park records", drained);
+  check(`PARTNER(0).record_errors == 0, $sformatf("%0d records broke the rule for missing records",
+                                                  `PARTNER(0).record_errors));
 endtask
