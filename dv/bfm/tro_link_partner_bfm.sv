@@ -233,6 +233,25 @@ module tro_link_partner_bfm
   longint far_record_at[PATHS];
   bit far_record_epoch[PATHS];
 
+  // Test hooks: every block received on a path lost while its blackout is
+  // set, and the wait of each lost data flit until a copy of it is stored
+  typedef struct {
+    bit vc;
+    logic [`TRO_BSN_W-1:0] bsn;
+    longint lost_at;
+    bit blackout;
+  } watch_t;
+  typedef struct {
+    bit vc;
+    logic [`TRO_BSN_W-1:0] bsn;
+    longint wait_cycles;
+    bit blackout;
+  } replay_wait_t;
+  bit rx_blackout[PATHS];
+  int blackout_dropped = 0;
+  watch_t replay_watch[$];
+  replay_wait_t replay_waits[$];
+
   loss_t loss_requests[$];
   loss_done_t losses_done[$];
   loss_t rx_loss_requests[$];
@@ -538,6 +557,7 @@ module tro_link_partner_bfm
       far_power_seen[p] = 1'b0;
       far_down_at[p] = 0;
       far_up_at[p] = -1;
+      rx_blackout[p] = 1'b0;
       record_down_checks[p] = 0;
       record_waking_absent[p] = 0;
       far_record_back[p] = 1'b0;
@@ -1177,6 +1197,7 @@ module tro_link_partner_bfm
       store_payload[h.vc][h.bsn] = payload;
       store_dest[h.vc][h.bsn] = h.dest;
       stored++;
+      if (replay_watch.size() != 0) note_stored(h);
       release_in_order(int'(h.vc));
       return STORED;
     end
@@ -1314,6 +1335,37 @@ module tro_link_partner_bfm
       end
     end
   endtask
+
+  // A lost data flit that no copy has reached the store for yet is watched
+  // until one does
+  task automatic note_lost(input header_t h, input bit blackout);
+    watch_t watch;
+    int distance;
+    if (h.kind != `TRO_KIND_DATA || !running()) return;
+    distance = int'(`TRO_BSN_W'(h.bsn - head[h.vc]));
+    if (distance >= REORDER || store_full[h.vc][h.bsn]) return;
+    foreach (replay_watch[i])
+      if (replay_watch[i].vc == h.vc && replay_watch[i].bsn == h.bsn) return;
+    watch.vc = h.vc;
+    watch.bsn = h.bsn;
+    watch.lost_at = check_cycle;
+    watch.blackout = blackout;
+    replay_watch.push_back(watch);
+  endtask
+
+  function automatic void note_stored(input header_t h);
+    replay_wait_t done;
+    foreach (replay_watch[i]) begin
+      if (replay_watch[i].vc != h.vc || replay_watch[i].bsn != h.bsn) continue;
+      done.vc = h.vc;
+      done.bsn = h.bsn;
+      done.wait_cycles = check_cycle - replay_watch[i].lost_at;
+      done.blackout = replay_watch[i].blackout;
+      replay_waits.push_back(done);
+      replay_watch.delete(i);
+      return;
+    end
+  endfunction
 
   // Bundle initialization at this end
   task automatic initialize_bundle();
@@ -1494,6 +1546,11 @@ module tro_link_partner_bfm
 
     // The block's control flits are checked whether or not they are lost here
     if (h.kind == `TRO_KIND_CONTROL) check_control_records(p, frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W]);
+    if (rx_blackout[p]) begin
+      blackout_dropped++;
+      note_lost(h, 1'b1);
+      return;
+    end
     silence_count[p] = 0;
     if (mode[p] == MODE_OFF) return;
     if (trace)
@@ -1502,7 +1559,10 @@ module tro_link_partner_bfm
           name, cycle, p, h.kind, h.epoch, h.psn, h.bsn, h.vc, h.ack_path, h.ack_epoch, h.ack_base,
           h.ack_nak, h.credit_vc, h.credit_count, frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W],
           frame[`TRO_PAYLOAD_LSB+`TRO_CTL_INFO_LSB+:64]);
-    if (rx_loss_taken(p, h)) return;
+    if (rx_loss_taken(p, h)) begin
+      note_lost(h, 1'b0);
+      return;
+    end
     for (int q = 0; q < POSITIONS; q++) partner_degraded[q] = h.rx_health[q];
 
     control = h.kind == `TRO_KIND_CONTROL;

@@ -2,7 +2,7 @@
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 112;
+localparam int SEED_RELEASE_END = 113;
 
 // Every seed: the partners check their unused credits against the bound of
 // the interface specification and every control flit of the block against
@@ -28,6 +28,7 @@ function automatic string release_test_name(input int index);
   case (index)
     0: return "release_load_move";
     1: return "release_park_records";
+    2: return "release_repeated_losses";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -36,6 +37,7 @@ task automatic release_test(input int index);
   case (index)
     0: release_load_move();
     1: release_park_records();
+    2: release_repeated_losses();
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -253,4 +255,141 @@ task automatic release_park_records();
   drain("park records", drained);
   check(`PARTNER(0).record_errors == 0, $sformatf("%0d records broke the rule for missing records",
                                                   `PARTNER(0).record_errors));
+endtask
+
+// Repeated losses on one path
+
+localparam int RELEASE_LOSS_PATH = 1;
+localparam int RELEASE_LOSS_ROUNDS = 3;
+localparam int RELEASE_BURST = 6;
+localparam int RELEASE_BLACKOUT = 1600;
+localparam int RELEASE_SETTLE = 3000;
+localparam int RELEASE_PARTNER_SILENCE = 4000;
+
+// Replay wait from the flit's loss at the partner until a copy of it is
+// stored there, from the interface specification: flights of at most 240
+// cycles (Timing rules), a replay timer of 1,200 cycles, 32 data entries a
+// path, and a block at the line rate every 10.3 cycles, taken as 11. A round
+// trip carries the path's next PSN_LOW out and the partner's NAK back, whose
+// record rides on one of the next four blocks of a partner path. A replay
+// reads six beats of the lossy path's RAM, one read at a time, in the two or
+// more cycles of every eight that copies leave free, then waits for a block
+// boundary and a marker on its own path and flies.
+localparam int RELEASE_FLIGHT = 240;
+localparam int RELEASE_TIMER = 1200;
+localparam int RELEASE_BLOCK = 11;
+localparam int RELEASE_ROUND_TRIP = 2 * RELEASE_FLIGHT + 5 * RELEASE_BLOCK;
+localparam int RELEASE_READ = 3 * `TRO_BLOCK_BEATS + 2;
+localparam int RELEASE_SEND = 2 * RELEASE_BLOCK + RELEASE_FLIGHT;
+
+// A lost flit of a burst is NAKed after the older ones, one round trip each
+localparam int RELEASE_BURST_WAIT = RELEASE_BURST * (RELEASE_ROUND_TRIP + RELEASE_READ) +
+    RELEASE_SEND;
+
+// A flit lost in a blackout is marked when the timer expires, or for one
+// sent after that expiry through the NAKs that follow the blackout, one
+// round trip for each open entry ahead of it, and then every other marked
+// entry of the path may be offered first
+localparam int RELEASE_BLACKOUT_WAIT = RELEASE_BLACKOUT + RELEASE_TIMER + RELEASE_ROUND_TRIP +
+    `TRO_REPLAY_ENTRIES * (RELEASE_ROUND_TRIP + RELEASE_READ) + RELEASE_SEND;
+
+task automatic release_repeated_losses();
+  bit up;
+  bit drained;
+  int replays[PATHS];
+  int timeouts;
+  int downs;
+  longint worst[2];
+  int count[2];
+  int over[2];
+  int limit;
+  int kind;
+  clear_layout();
+  for (int p = 0; p < 4; p++) add_path(p, 0, p);
+  add_path(4, 1, 0);
+  add_path(5, 1, 1);
+  route_over_bundles();
+  set_all_lines(0.0, 1000, LINE_RATE_PERMILLE);
+  set_all_skews(4);
+  watchdog_limit = 90000;
+  start("bring-up", up);
+  if (!up) return;
+
+  // The blackouts are far longer than the partner's receive silence limit
+  `PARTNER(0).silence_limit = RELEASE_PARTNER_SILENCE;
+  set_traffic(1'b1, 0, 500);
+  run_cycles(1500);
+
+  for (int round = 0; round < RELEASE_LOSS_ROUNDS; round++) begin
+    // A burst of the block's data flits lost on the way in, and of the
+    // partner's on the way out, on the same path
+    repeat (RELEASE_BURST)
+      `PARTNER(0).request_rx_loss(RX_LOSS_DATA, RELEASE_LOSS_PATH, ANY, ANY, ANY);
+    for (int i = 0; i < RELEASE_BURST; i++)
+      `PARTNER(0).request_loss(LOSS_DATA, RELEASE_LOSS_PATH, ANY, ANY, ANY,
+                               i % 2 == 0 ? DAMAGE_LINE : DAMAGE_CRC);
+    wait_losses_applied(4000, $sformatf("burst %0d", round));
+    run_cycles(RELEASE_SETTLE);
+
+    // Every block of the path lost at the partner, control flits too
+    $display("tb_top_link: cycle %0d: blackout %0d of path %0d at the partner starts", cycle, round,
+             RELEASE_LOSS_PATH);
+    `PARTNER(0).rx_blackout[RELEASE_LOSS_PATH] = 1'b1;
+    run_cycles(RELEASE_BLACKOUT);
+    `PARTNER(0).rx_blackout[RELEASE_LOSS_PATH] = 1'b0;
+    run_cycles(RELEASE_SETTLE);
+  end
+  drain("repeated losses", drained);
+
+  // Every lost flit stored once, within its bound
+  for (kind = 0; kind < 2; kind++) begin
+    worst[kind] = 0;
+    count[kind] = 0;
+    over[kind]  = 0;
+  end
+  foreach (`PARTNER(0).replay_waits[i]) begin
+    kind = int'(`PARTNER(0).replay_waits[i].blackout);
+    limit = kind == 1 ? RELEASE_BLACKOUT_WAIT : RELEASE_BURST_WAIT;
+    count[kind]++;
+    if (`PARTNER(0).replay_waits[i].wait_cycles > worst[kind])
+      worst[kind] = `PARTNER(0).replay_waits[i].wait_cycles;
+    if (`PARTNER(0).replay_waits[i].wait_cycles > longint'(limit)) begin
+      over[kind]++;
+      if (over[kind] <= 5)
+        $display("tb_top_link: VC %0d BSN %0d waited %0d cycles for its replay, bound %0d",
+                 `PARTNER(0).replay_waits[i].vc, `PARTNER(0).replay_waits[i].bsn,
+                 `PARTNER(0).replay_waits[i].wait_cycles, limit);
+    end
+  end
+  $display("top_link: repeated losses on path %0d: %0d flits lost in bursts stored after at most %0d cycles (bound %0d), %0d lost in blackouts after at most %0d (bound %0d); %0d blocks lost in blackouts",
+           RELEASE_LOSS_PATH, count[0], worst[0], RELEASE_BURST_WAIT, count[1], worst[1],
+           RELEASE_BLACKOUT_WAIT, `PARTNER(0).blackout_dropped);
+  check(`PARTNER(0).replay_watch.size() == 0, $sformatf(
+        "%0d lost flits never stored at the partner", `PARTNER(0).replay_watch.size()));
+  check(count[0] >= RELEASE_LOSS_ROUNDS * RELEASE_BURST, $sformatf(
+        "%0d flits of the block lost in bursts, expected %0d", count[0],
+        RELEASE_LOSS_ROUNDS * RELEASE_BURST));
+  check(count[1] >= RELEASE_LOSS_ROUNDS, $sformatf("only %0d data flits lost in the blackouts",
+                                                   count[1]));
+  check(over[0] == 0 && over[1] == 0, $sformatf(
+        "%0d burst and %0d blackout losses waited past their bounds", over[0], over[1]));
+
+  // Replays went on the other paths, the timer ended each blackout, and the
+  // path stayed up
+  for (int p = 0; p < 4; p++) read_counter(p, CNT_REPLAY, replays[p]);
+  read_counter(RELEASE_LOSS_PATH, CNT_TIMEOUT, timeouts);
+  read_counter(RELEASE_LOSS_PATH, CNT_DOWN, downs);
+  $display("tb_top_link: block replays %0d, %0d, %0d and %0d on paths 0 to 3; path %0d: %0d timeouts, %0d downs; partner replays %0d",
+           replays[0], replays[1], replays[2], replays[3], RELEASE_LOSS_PATH, timeouts, downs,
+           pt_replays[0]);
+  check(replays[0] + replays[2] + replays[3] >= count[0] + count[1], $sformatf(
+        "%0d replays on the other paths for %0d lost flits", replays[0] + replays[2] + replays[3],
+        count[0] + count[1]));
+  check(timeouts >= RELEASE_LOSS_ROUNDS, $sformatf(
+        "%0d replay timeouts on path %0d over %0d blackouts", timeouts, RELEASE_LOSS_PATH,
+        RELEASE_LOSS_ROUNDS));
+  check(downs == 0, $sformatf("path %0d went DOWN %0d times", RELEASE_LOSS_PATH, downs));
+  check(pt_replays[0] >= RELEASE_LOSS_ROUNDS * RELEASE_BURST, $sformatf(
+        "the partner replayed %0d of its %0d lost flits", pt_replays[0],
+        RELEASE_LOSS_ROUNDS * RELEASE_BURST));
 endtask
