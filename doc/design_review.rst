@@ -333,10 +333,13 @@ Later findings
      - Specification contradiction. No protocol effect, because the
        partner's parked slice is clock-gated and ``RESTART_ACK`` stays clear
        until the new accept.
-     - Proposed, not applied: a position whose path at the receiver is DOWN
-       or STANDBY, or has not accepted the partner's request since it last
-       left DOWN or STANDBY, has ``REC_VALID`` zero.
-     - not covered yet
+     - Applied in the interface specification (Control flits): a position
+       whose path at the receiver is DOWN or STANDBY, or has not accepted
+       the partner's request since it last left DOWN or STANDBY, has
+       ``REC_VALID`` zero and the rest of its record zero.
+     - ``top_link`` seed 111 (a path parked at both ends for 3,000 cycles
+       and woken), and the partner model's check of every control flit on
+       every top seed
    * - LF-5
      - Cases worked on the record rule for ``RESTART_ACK`` and the second
        request of step 2 that held. Both ends DOWN in the same cycle: each
@@ -410,3 +413,35 @@ Later findings
        than its input's, a release from b to b across a timeout and a
        release waiting across two pulses have no bin of their own and are
        not covered yet.
+   * - LF-7
+     - The sentence in "Credits and BSNs" that a partner with nothing to
+       send on a VC holds at most 17 unused credits. Two four-path bundles
+       at full load (``top_link`` seed 98) leave 38 to 48 a VC with the
+       partner after the drain, because credits lent while the VC was busy
+       are cumulative and never taken back, and the store goes on lending
+       for up to two epochs after the last flit.
+     - Specification error. A checker written from the specification fails,
+       while the block behaves as its rules say and stays far inside the
+       reorder window.
+     - The interface specification derives the bound from the reservation,
+       the shared-credit rule, the late count and the writers at the line
+       rate, max(R, 27 + 18P) for a bundle of P paths (99 for four), busy
+       or idle.
+     - The partner model's check on every top seed, ``top_link`` seed 110
+       (load moved between two four-path bundles and back, up to 47 unused
+       credits a VC) and seed 98
+   * - LF-8
+     - The replay buffer offers marked entries lowest index first, so an
+       entry with a high index waits as long as lower ones keep being marked
+       again, which repeated losses on one path can do while the other
+       paths carry the replays.
+     - Replay delayed without a bound, found by reasoning. No loss or
+       duplicate.
+     - The rule of the replay section that is being added: oldest marked
+       entry first, or round robin after the last one offered.
+     - partly: ``top_link`` seed 112 checks every lost flit's replay wait
+       against a bound derived from the specification, and passes on the
+       RTL before the change with waits of at most 1,297 cycles. Its losses
+       (bursts of six and 1,600-cycle blackouts on one path) mark entries
+       more slowly than the other paths replay them, so it does not show
+       the starvation itself.

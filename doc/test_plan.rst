@@ -107,6 +107,14 @@ planned, and its status changes as the tests land.
        four-path bundles at full load. Seeds whose
        feature is not built yet fail and are listed in
        ``dv/known_failures``.
+   * - Credit bound, parked records and repeated losses at the top
+       (``top_link`` seeds 110 to 112)
+     - runs
+     - The unused credits of every partner against the specification's
+       bound and the rule for missing records on every control flit, on
+       every seed; a load that moves between two four-path bundles, a path
+       parked at both ends and woken, and repeated losses on one path with
+       a bound on the replay wait. See the section on these tests below.
    * - Mixed random test at the top (``top_link`` seeds 100 and up)
      - runs
      - Each seed draws a layout of two to four bundles, then runs six
@@ -114,7 +122,7 @@ planned, and its status changes as the tests land.
        traffic on both VCs, with PHY backpressure both ways and random
        register reads. See the section on the mixed random test below.
        ``make test`` runs seeds 100 to 107 and ``make regress`` seeds 100
-       to 163. A mixed seed holds up to 3 GB in the simulator, so the top
+       to 163, of which 110 to 112 run the tests of the row above. A mixed seed holds up to 3 GB in the simulator, so the top
        bench's ``seeds`` file spreads seeds 100 to 107 among the directed
        seeds, and ``make test`` does not start them all at once.
    * - Random start state
@@ -518,15 +526,16 @@ grants reach it late and it counts a flit as used when it sends it. While a
 VC is in use, the block lends a shared credit only while the unused credits
 are fewer than 16 plus the flits the bundle and VC stored in the previous
 128-cycle epoch, and the count takes one more grant late. An epoch stores
-at most 16 blocks from each of four paths and 4 results from each soft
-decoder (a block takes at least 32 cycles there), so the partner must never
-hold more than 16 + 1 + 64 + 8 = 89 unused credits on one VC. This is well
-inside the reorder window of 256 slots, which the specification also fixes.
-The test also prints the unused credits each partner still holds after the
-drain, without a check. The specification says that a partner with nothing
-to send on a VC holds at most 17, but credits lent while the VC was busy
-are cumulative and stay with the partner, and seed 98 leaves 38 to 48 per VC
-there (``make test``, ``top_link`` seed 98).
+at most 16 blocks from each of four paths with two more that link receive
+held from before it, and 4 results from each soft decoder (a block takes at
+least 32 cycles there) with one of each waiting, so the partner must never
+hold more than 16 + 1 + 72 + 10 = 99 unused credits on one VC, the bound of
+the interface specification (Credits and BSNs). This is well inside the
+reorder window of 256 slots, which the specification also fixes. The
+partner model checks the same bound on every seed (below). The test also
+prints the unused credits each partner still holds after the drain, 38 to
+48 per VC, which the bound allows, because credits lent while the VC was
+busy stay with the partner.
 
 A stream is a source bundle, VC and destination. It waits from its last
 delivery, or from when the source handed over its oldest undelivered flit if
@@ -544,6 +553,103 @@ sixteen (one in eight while requests wait, shared by the two sources), which
 gives 2,928 + 10,548 = 13,476 cycles. That is longer than one phase, so for
 requests the check can only catch a stream that stops across both phases.
 The longest waits of each phase are printed beside their limits.
+
+Credit bound, parked records and repeated losses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two checks in the partner model run on every seed of the top-level bench.
+The first compares the partner's unused credits on each VC (its credit
+limit G less its next BSN n) in every cycle in which its bundle runs with
+the bound of the interface specification (Credits and BSNs), max(R, 27 +
+18P), where P is the most paths the bundle has had since reset and R the
+reservation (16, or ``+reserve``). The second reads every control flit the
+block sends. A missing record must be zero throughout, and a present one
+must have bit 0 of its map clear. The bench copies the block's
+``phy_pwr_req`` of each path into the partner, which is low exactly while
+the path is DOWN or STANDBY. A record of a position whose path at the block
+has been powered down for more than 400 cycles (a flight of 240 cycles and
+the block time by which a control flit is built ahead of its first beat,
+with margin) must be absent. Once that path is powered again, a present record must carry an
+epoch that the partner sent in a ``RESTART_REQ`` on that path after a
+flight before the power-up and before the flit arrived. The partner model
+cannot see the accept itself, so this catches a record that comes back
+before any request could have been accepted, or with the epoch of the
+exchange before the park. A control flit that names another bundle or
+position than the path it arrives on is skipped, because the mismatch tests
+wire such paths on purpose. Either check fails the run as a protocol error
+of the partner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Seed
+     - Test
+     - Stimulus and check
+   * - 110
+     - ``release_load_move``
+     - Two bundles of four paths at the line rate with raw BER 1e-5 and
+       parking off at both ends. Bundle 0 is busy in both directions, its
+       source sending one-flit transactions on both VCs to destinations
+       routed back to bundle 0, while bundle 1 sends only control flits.
+       After 6,000 cycles the load moves to bundle 1, and 6,000 cycles
+       later back to bundle 0. The newly busy bundle's delivered share of
+       its payload capacity over the 4,000 cycles from each move is printed
+       beside the uniform share of seed 98, and the unused credits of both
+       partners are printed after each phase and after the drain. Checks:
+       the scoreboard (no loss, duplicate or reordering), the credit bound
+       on every cycle, the bound of 99 for four paths, delivery after every
+       move, and ``OVER_CREDIT`` zero with its interrupt never raised.
+   * - 111
+     - ``release_park_records``
+     - Four paths of bundle 0 at a quarter of the line rate (the load of
+       seed 43) until one path is parked at both ends, held parked for
+       3,000 cycles, then full load until that path is usable again.
+       Checks: the record rule on every control flit, at least 10 control
+       flits checked for the parked position while it was down, at least
+       one control flit without its record between its power-up and the
+       first with it, and that first record carrying the partner's new
+       epoch.
+   * - 112
+     - ``release_repeated_losses``
+     - Bundle 0 of four paths and bundle 1 of two at the line rate, with
+       traffic on both VCs to both bundles. Three rounds on path 1 of
+       bundle 0: the partner loses six of the block's data flits in a row
+       on that path and damages six of its own there (line damage and bad
+       CRC in turn), then after 3,000 cycles it loses every block the path
+       brings for 1,600 cycles, control flits too, which takes longer than
+       the replay timer. The partner's silence limit is raised to 4,000
+       cycles for these blackouts. Checks: the scoreboard, every data flit
+       the partner lost stored there later within its replay wait bound
+       (below), block replays on the other three paths at least as many as
+       lost flits, at least one replay timeout of path 1 per blackout, path
+       1 never DOWN, and the partner's own lost flits replayed.
+
+The replay wait of seed 112 runs from the cycle the partner loses one of
+the block's data flits to the cycle a copy of it is stored at the partner.
+Its bound is built from the interface specification: flights of at most
+240 cycles (Timing rules), the replay timer of 1,200 cycles, 32 data
+entries a path, and one block every 10.3 cycles at the line rate, taken as
+11. A NAK acts only on the base of its record, so a run of losses on one
+path is NAKed one flit per round trip. The round trip carries the path's
+next ``PSN_LOW`` to the partner in one block and brings the NAK back on one
+of the next four blocks of a partner path, 2 x 240 + 5 x 11 = 535 cycles. A
+marked entry's replay reads six beats of the lossy path's RAM, one read at
+a time, in the two or more cycles of every eight that copies of new flits
+leave free, so 26 cycles a replay. The replay then waits for a block
+boundary and a marker on its own path and flies, 2 x 11 + 240 = 262
+cycles. With the replay buffer's offers fair (oldest marked entry first, or
+round robin after the last one offered), a marked entry waits at most for
+the other marked entries of its path. A flit lost in a burst of six thus
+waits at most 6 x (535 + 26) + 262 = 3,628 cycles. A flit lost in a
+blackout of 1,600 cycles is marked when the replay timer expires, at most
+1,200 cycles plus a round trip after the path's last acknowledged flit, or,
+if it was sent after that expiry, by the NAKs after the blackout, one round
+trip for each open entry ahead of it. It waits at most 1,600 + 1,200 + 535
++ 32 x (535 + 26) + 262 = 21,549 cycles. The bounds assume flights of up to
+240 cycles, while the bench's lines are far shorter, so they are loose and
+catch only a replay that waits far too long, such as one starved by
+entries that are marked again ahead of it.
 
 Review cases
 ------------

@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 64 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load) and eight seeds of a mixed random test. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -36,7 +36,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Top: eight path slices, every shared unit, the replay data bus | `rtl/top/` | `top_link` |
 | APB register block with one wait state, configuration, status of every unit, counters and interrupts | `rtl/core/tro_csr*.v` | `dv/tb/csr`, `top_link` (seeds 60 to 66 and 88 to 92), header check in `dv/model/tests` |
 | Reference model: component and product code checked by galois, CRC by zlib, frame layout, channel noise, float and bit-exact fixed-point soft decoders, the reliability map sweep | `dv/model/` | `dv/model/tests` (pytest) |
-| Link-partner model with park, drain, leader and follower, receive health, receive silence, a wake on its own backlog and a PHY power-up time drawn per wake, memory-traffic sources, delivery scoreboard, fast-path monitor | `dv/bfm/` | `partner_loop`, `top_link` |
+| Link-partner model with park, drain, leader and follower, receive health, receive silence, a wake on its own backlog and a PHY power-up time drawn per wake, checks of the credit bound and of missing records, memory-traffic sources, delivery scoreboard, fast-path monitor | `dv/bfm/` | `partner_loop`, `top_link` |
 | Protocol models of the link messages, path power and the replay pipeline, each run to exhaustion | `model/` | `make model` |
 
 The specification is `doc/interface.rst` (ports, lane format, code block, frame, link protocol, path states, soft decoding arithmetic, errors and the register map). `doc/units.rst` fixes the ports and timing between units, `doc/design_review.rst` holds the design review with the test that covers each case, `doc/protocol_models.rst` the protocol models and `doc/test_plan.rst` the test plan. Software sees the registers through `sw/tro_regs.h`.
@@ -47,7 +47,9 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
-| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (limit 89) | `make test` (`top_link` seed 98) |
+| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (bound 99 of the interface specification) | `make test` (`top_link` seed 98) |
+| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move, against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
+| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549), replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
