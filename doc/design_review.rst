@@ -445,3 +445,20 @@ Later findings
        (bursts of six and 1,600-cycle blackouts on one path) mark entries
        more slowly than the other paths replay them, so it does not show
        the starvation itself.
+   * - LF-9
+     - The partner alone initializes a bundle while the block's paths are
+       up (``top_link`` seed 81, the partner's ``INIT`` 39 cycles on its
+       way). The block's first control flit with ``INIT_ACK`` carries the
+       credit counts it had before it initialized (205 and 263), and the
+       following ones the fresh counts (1, 2, 9, 17 and on). The partner
+       loads G from the first, and the fresh counts are older in the
+       wrap-aware order, so it holds 205 unused request credits where the
+       block granted 17 to 48 in the next 100 cycles.
+     - Credit loop broken after an initialization. The partner may send up
+       to about 190 flits per VC that no credit covers, which the store can
+       only take from its shared slots.
+     - In the RTL, set ``INIT_ACK`` in a control flit only once the zeroed
+       counts reach link transmit, or build the flit's counts and
+       ``INIT_ACK`` from the same cycle. Not applied on this branch.
+     - ``top_link`` seed 81 in the simulator, through the partner model's
+       credit check (listed in ``dv/known_failures``)

@@ -577,7 +577,9 @@ before any request could have been accepted, or with the epoch of the
 exchange before the park. A control flit that names another bundle or
 position than the path it arrives on is skipped, because the mismatch tests
 wire such paths on purpose. Either check fails the run as a protocol error
-of the partner.
+of the partner. The credit check fails seed 81, where the block's first
+``INIT_ACK`` after the partner's initialization carries its old counts
+(listed in ``dv/known_failures``).
 
 .. list-table::
    :header-rows: 1

@@ -164,6 +164,8 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
+- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-9). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
+- The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
@@ -172,7 +174,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
 - The formal proofs are bounded except the FIFO's, the arbiter's and the flit store's slot range. The flit store proof does not cover initialization, timeouts, unrouted flits or writers with more than one flit in flight. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its progress bound of 14 cycles is only partly reached within its depth of 11; simulation checks it in full. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
-- The replay buffer offers marked entries lowest index first, so from reasoning a higher entry can wait as long as lower ones keep being marked again. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
+- The replay buffer offers marked entries lowest index first, so from reasoning a higher entry can wait as long as lower ones keep being marked again (design review, LF-8). `top_link` seed 112 checks every lost flit's replay wait against a bound from the specification and passes, but on one lossy path entries are marked at most once a round trip or in one batch at a timer expiry, and the other paths drain them faster, so no test shows the starvation. Its bounds take the specification's 240-cycle flights, far longer than the bench's lines, so they would catch only a wait of thousands of cycles. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
 - Soft decoding accuracy assumes the PHY's reliability map of the interface specification (r = min(7, floor(6·abs(y)))), chosen by a sweep on the model (`dv/model/README.rst`). A PHY with another map keeps the decoders working but not this figure.
