@@ -1277,6 +1277,7 @@ module tro_link_partner_bfm
   // is left alone, because the mismatch tests wire such paths on purpose.
   task automatic check_control_records(input int p, input logic [`TRO_PAYLOAD_W-1:0] content);
     logic [`TRO_CTL_RECORD_W-1:0] record;
+    logic [WINDOW-1:0] map;
     logic [63:0] info;
     int q_path;
     bit valid;
@@ -1286,13 +1287,14 @@ module tro_link_partner_bfm
     for (int q = 0; q < POSITIONS; q++) begin
       record = content[q*`TRO_CTL_RECORD_W+:`TRO_CTL_RECORD_W];
       valid = record[`TRO_CTL_REC_VALID];
+      map = record[`TRO_CTL_REC_MAP];
       record_checked++;
       if (!valid && record != '0) begin
         record_errors++;
         protocol_error($sformatf("path %0d: missing record of position %0d is not zero: %032h", p, q,
                                  record));
       end
-      if (valid && record[`TRO_CTL_REC_MAP] & 64'h1) begin
+      if (valid && map[0]) begin
         record_errors++;
         protocol_error($sformatf("path %0d: record of position %0d has bit 0 of its map set", p, q));
       end
