@@ -1052,12 +1052,12 @@ and S the flits of that bundle and VC stored in one epoch.
   consecutive blocks of a path span at least 136 cycles (see `PHY lanes`_),
   so their last beats span at least 135, and a block is decoded a fixed
   time after its last beat. At most 16 blocks of a path thus finish
-  decoding in an epoch. Link receive holds at most
-  two frames from before the epoch waiting for the store. Each soft decoder
-  spends at least one 32-cycle half-iteration on a block, so the two finish
-  at most 8 blocks in an epoch, and at most one result of each waits for
-  the soft flit check across the start of the epoch. A bundle of P paths
-  therefore stores at most 18P + 10 flits of one VC in an epoch.
+  decoding in an epoch. Link receive holds at most two frames from before
+  the epoch waiting for the store. Each soft decoder spends at least one
+  32-cycle half-iteration on a block, so the two finish at most 8 blocks in
+  an epoch, and at most one result of each waits for the soft flit check
+  across the start of the epoch. A bundle of P paths therefore stores at
+  most 18P + 10 flits of one VC in an epoch.
 
 The partner's own count, G - n, is never above U, because U also counts
 grants still on their way to the partner and flits still on their way to
@@ -1067,7 +1067,7 @@ the default reservation of 16. The bound holds while the VC is busy and
 after it falls idle. Credits are never taken back, so a partner keeps what
 it was lent while busy, and for up to two epochs after its last flit the
 store goes on lending against the flits stored while it was busy. Only a
-VC that has carried nothing since its bundle was initialized stays at
+VC that has carried nothing since its bundle was initialized holds at most
 max(R, 17).
 
 Flit store
