@@ -569,9 +569,9 @@ must have bit 0 of its map clear. The bench copies the block's
 the path is DOWN or STANDBY. A record of a position whose path at the block
 has been powered down for more than 400 cycles (a flight of 240 cycles and
 the block time by which a control flit is built ahead of its first beat,
-with margin) must be absent. Once that path is powered again, a present record must carry an
-epoch that the partner sent in a ``RESTART_REQ`` on that path after a
-flight before the power-up and before the flit arrived. The partner model
+with margin) must be absent. Once that path is powered again, a present
+record must carry an epoch that the partner sent in a ``RESTART_REQ`` on
+that path after a flight before the power-up and before the flit arrived. The partner model
 cannot see the accept itself, so this catches a record that comes back
 before any request could have been accepted, or with the epoch of the
 exchange before the park. A control flit that names another bundle or
