@@ -333,10 +333,13 @@ Later findings
      - Specification contradiction. No protocol effect, because the
        partner's parked slice is clock-gated and ``RESTART_ACK`` stays clear
        until the new accept.
-     - Proposed, not applied: a position whose path at the receiver is DOWN
-       or STANDBY, or has not accepted the partner's request since it last
-       left DOWN or STANDBY, has ``REC_VALID`` zero.
-     - not covered yet
+     - Applied in the interface specification (Control flits): a position
+       whose path at the receiver is DOWN or STANDBY, or has not accepted
+       the partner's request since it last left DOWN or STANDBY, has
+       ``REC_VALID`` zero and the rest of its record zero.
+     - ``top_link`` seed 111 (a path parked at both ends for 3,000 cycles
+       and woken), and the partner model's check of every control flit on
+       every top seed
    * - LF-5
      - Cases worked on the record rule for ``RESTART_ACK`` and the second
        request of step 2 that held. Both ends DOWN in the same cycle: each
@@ -533,3 +536,51 @@ Later findings
        the room, and ``a_desc_steady`` the new rule, and seeds 40 to 47 and
        95 to 97, whose paths change usable; seeds 12, 40, 43 and 98 gave
        the same figures as before the change
+   * - LF-12
+     - The sentence in "Credits and BSNs" that a partner with nothing to
+       send on a VC holds at most 17 unused credits. Two four-path bundles
+       at full load (``top_link`` seed 98) leave 38 to 48 a VC with the
+       partner after the drain, because credits lent while the VC was busy
+       are cumulative and never taken back, and the store goes on lending
+       for up to two epochs after the last flit.
+     - Specification error. A checker written from the specification fails,
+       while the block behaves as its rules say and stays far inside the
+       reorder window.
+     - The interface specification derives the bound from the reservation,
+       the shared-credit rule, the late count and the writers at the line
+       rate, max(R, 27 + 18P) for a bundle of P paths (99 for four), busy
+       or idle.
+     - The partner model's check on every top seed, ``top_link`` seed 110
+       (load moved between two four-path bundles and back, up to 47 unused
+       credits a VC) and seed 98
+   * - LF-13
+     - The replay buffer offers marked entries lowest index first, so an
+       entry with a high index waits as long as lower ones keep being marked
+       again, which repeated losses on one path can do while the other
+       paths carry the replays.
+     - Replay delayed without a bound, found by reasoning. No loss or
+       duplicate.
+     - Round robin from the last offer (LF-7).
+     - partly: ``top_link`` seed 112 checks every lost flit's replay wait
+       against a bound derived from the specification, and passes on the
+       RTL before the change with waits of at most 1,297 cycles. Its losses
+       (bursts of six and 1,600-cycle blackouts on one path) mark entries
+       more slowly than the other paths replay them, so it does not show
+       the starvation itself.
+   * - LF-14
+     - The partner alone initializes a bundle while the block's paths are
+       up (``top_link`` seed 81, the partner's ``INIT`` 39 cycles on its
+       way). The block's first control flit with ``INIT_ACK`` carries the
+       credit counts it had before it initialized (205 and 263), and the
+       following ones the fresh counts (1, 2, 9, 17 and on). The partner
+       loads G from the first, and the fresh counts are older in the
+       wrap-aware order, so it holds 205 unused request credits where the
+       block granted 17 to 48 in the next 100 cycles.
+     - Credit loop broken after an initialization. The partner may send up
+       to about 190 flits per VC that no credit covers, which the store can
+       only take from its shared slots.
+     - In the RTL, set ``INIT_ACK`` in a control flit only once the zeroed
+       counts reach link transmit, or build the flit's counts and
+       ``INIT_ACK`` from the same cycle. Not applied on this branch.
+     - ``top_link`` seed 81 in the simulator, through the partner model's
+       credit check (listed in ``dv/known_failures``)

@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 64 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load) and eight seeds of a mixed random test. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -36,7 +36,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Top: eight path slices, every shared unit, the replay data bus | `rtl/top/` | `top_link` |
 | APB register block with one wait state, configuration, status of every unit, counters and interrupts | `rtl/core/tro_csr*.v` | `dv/tb/csr`, `top_link` (seeds 60 to 66 and 88 to 92), header check in `dv/model/tests` |
 | Reference model: component and product code checked by galois, CRC by zlib, frame layout, channel noise, float and bit-exact fixed-point soft decoders, the reliability map sweep | `dv/model/` | `dv/model/tests` (pytest) |
-| Link-partner model with park, drain, leader and follower, receive health, receive silence, a wake on its own backlog and a PHY power-up time drawn per wake, memory-traffic sources, delivery scoreboard, fast-path monitor | `dv/bfm/` | `partner_loop`, `top_link` |
+| Link-partner model with park, drain, leader and follower, receive health, receive silence, a wake on its own backlog and a PHY power-up time drawn per wake, checks of the credit bound and of missing records, memory-traffic sources, delivery scoreboard, fast-path monitor | `dv/bfm/` | `partner_loop`, `top_link` |
 | Protocol models of the link messages, path power and the replay pipeline, each run to exhaustion | `model/` | `make model` |
 
 The specification is `doc/interface.rst` (ports, lane format, code block, frame, link protocol, path states, soft decoding arithmetic, errors and the register map). `doc/units.rst` fixes the ports and timing between units, `doc/design_review.rst` holds the design review with the test that covers each case, `doc/protocol_models.rst` the protocol models and `doc/test_plan.rst` the test plan. Software sees the registers through `sw/tro_regs.h`.
@@ -47,7 +47,9 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
-| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (limit 89) | `make test` (`top_link` seed 98) |
+| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (bound 99 of the interface specification) | `make test` (`top_link` seed 98) |
+| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move, against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
+| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549), replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
@@ -171,11 +173,13 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ## Known issues
 
-- Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, where the interface specification says that a partner with nothing to send on a VC holds at most 17; that sentence does not allow for credits lent while the VC was busy, which stay with the partner.
+- Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone now has 66 ps in the estimate and 42.5 ps in the timing report (`make build/synth/tro_replay_buffer.result`), up from 0 ps and 10.9 ps, but the whole block has not been synthesized again with it. Among the whole block's failing endpoints, on the tree before these changes, is the replay buffer's free report descriptor at -20.8 ps, behind the multipath scheduler's choice of the new flit that link transmit takes. The buffer now registers both candidate descriptors and applies that late choice after the registers, which only a new whole-block run can confirm.
 - The path manager alone has 7 ps of setup slack in synthesis's layout estimate and 32.3 ps in its timing report (`make synth`, unit `tro_path_manager`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. Before the link-state words were applied as successor lists it had 12 ps and 15.1 ps. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Runs on slightly different RTL of this change gave 0 to 15 ps in the estimate and -13.4 to 32.3 ps in the timing report, so these figures move by some 20 ps with small edits.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
+- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-14). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
+- The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
@@ -184,7 +188,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
 - The formal proofs are bounded except the FIFO's, the arbiter's, the flit store's slot range and the replay buffer's offer proof. The flit store proof drives initialization and timeouts freely but has one bundle, so an input for a flit's output bundle is always one for its input bundle too, and a waiting release meeting only its output's pulse is left to the checker in simulation. It does not cover unrouted flits or a writer that asks again before its commit is done, and the store cannot run out of slots within its depth. With the inputs free each step of the proof costs about three times as much, so `make formal-deep` now takes every property to depth 15 where it took the outcome table and progress to 24 with the inputs tied low. The replay buffer proof assumes that no flit is sent in the first three cycles after a restart (the window ignores a send in the first two, which the restart exchange keeps out of reach at the top), and its request bound of 14 cycles is not reached within its depth of 11, because the earliest mark lands in step 6. The bound is split: the lag from a mark at the ports to the mark in the data entry (3 cycles) is reached in full at that depth, and the wait from there to the request (3 offers of other entries, 10 cycles) is proved without a depth on the buffer's own marks, read from its registers. The 14-cycle property itself stays bounded and close to vacuous in the proof, and simulation checks it as well. The offer proof drives no ACK records and reads the marks from the data entries, so marks by NAK reach it only through the bounded task's mark lag. The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
-- A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
+- The fairness of replay offers is shown in the replay buffer's own bench (`replay_buffer` seed 8) and proof, not at the top. `top_link` seed 112 checks every lost flit's replay wait against a bound from the specification and passes, but on one lossy path entries are marked at most once a round trip or in one batch at a timer expiry, and the other paths drain them faster, so no top test shows the starvation that the earlier lowest-first order allowed. Its bounds take the specification's 240-cycle flights, far longer than the bench's lines, so they would catch only a wait of thousands of cycles. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
 - Soft decoding accuracy assumes the PHY's reliability map of the interface specification (r = min(7, floor(6·abs(y)))), chosen by a sweep on the model (`dv/model/README.rst`). A PHY with another map keeps the decoders working but not this figure.
