@@ -1,3 +1,6 @@
-# Router hook after the floorplan: the virtual clock of the port delays
-# follows the clock tree's arrival at the registers from here on
-align_virtual_clocks -follow
+# Router hook after the floorplan: in each corner's mode, the virtual clock
+# of the port delays follows that corner's clock tree from here on
+foreach mode [get_modes] {
+  set_mode [get_name $mode]
+  align_virtual_clocks -follow
+}
