@@ -25,6 +25,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Each corner is timed in a mode of its own, so that the port clock follows
+# that corner's clock tree alone (corner_modes.tcl). The script runs where the
+# platform's own script would, and sources that one first, so it overrides
+# the platform's setting.
+override export PLATFORM_TCL = $(PNR_DIR)/corner_modes.tcl
+
 # Floorplan. Units with many port bits or macros need a lower utilization,
 # which the make call may give.
 export CORE_UTILIZATION ?= 40

@@ -6,7 +6,8 @@ set clock_port clk
 # Clocks
 # Port delays refer to a virtual clock of the same period, so that they count
 # from the clock edge at the registers, where the neighbouring unit launches
-# and captures them, and not from the clock's source.
+# and captures them, and not from the clock's source. Layout times each corner
+# in a mode of its own, where this clock follows that corner's tree.
 create_clock -name port_clk -period $clock_period
 if {[llength [get_ports -quiet $clock_port]] > 0} {
   create_clock -name core_clk -period $clock_period [get_ports $clock_port]
@@ -45,17 +46,6 @@ set_output_delay -min $output_min -clock port_clk [all_outputs]
 if {[llength [get_ports -quiet gclk]] > 0} {
   set_false_path -hold -to [get_ports gclk]
 }
-
-# Paths from an input straight to an output
-# Both ends of such a path are registers of neighbours. Once the port clock
-# follows the tree, its latency runs from the earliest arrival at the fast
-# corner to the latest at the slow one, so its hold check would ask these
-# paths to cover a skew that no single corner has. They get a minimum delay
-# of their own instead: the hold uncertainty and a skew of up to 5% of the
-# period between the two neighbours' registers, at each corner. Their setup
-# stays on the port clock.
-set feedthrough_min [expr {0.05 * $clock_period + $hold_uncertainty}]
-set_min_delay -ignore_clock_latency -from $data_inputs -to [all_outputs] $feedthrough_min
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
