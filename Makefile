@@ -326,7 +326,7 @@ export PNR_CONFIG PNR_CORES
 
 pnr:
 	-@$(MAKE) --no-print-directory -j1 -k $(PNR_RESULTS) $(PNR_SKIPPED)
-	@printf 'unit\tsize\ttop\tcells\tmacros\trouted\tdrc\twc_setup_wns_ps\tbc_hold_wns_ps\tequivalence\tminutes\tproblems\n' >$(PNR_TABLE)
+	@printf 'unit\tsize\ttop\tsynth_cells\tcells\thold_buffers\tmacros\tarea_um2\tutilization\trouted\tdrc\twc_setup_wns_ps\tbc_setup_wns_ps\twc_hold_wns_ps\tbc_hold_wns_ps\tequivalence\tminutes\tproblems\n' >$(PNR_TABLE)
 	@$(foreach unit,$(PNR_UNITS),printf '%s\t%s\t' $(unit) "$(or $(PNR_PARAMS_$(unit)),$(SYN_PARAMS_$(unit)),whole)" >>$(PNR_TABLE); \
 	  if [ -s $(BUILD)/pnr/$(unit)/summary.tsv ]; then cat $(BUILD)/pnr/$(unit)/summary.tsv; \
 	  else printf 'no result\n'; fi >>$(PNR_TABLE);)
@@ -336,7 +336,8 @@ pnr:
 
 $(BUILD)/pnr/%.result: FORCE
 	@PNR_FLOW_OPTIONS='$(PNR_FLOW_OPTIONS_$*)' scripts/check --key pnr:$*:layout --out $@ --timeout $(PNR_TIMEOUT) -- \
-	  $(PNR_UNIT) $(SYN_TOP_$*) $(BUILD)/pnr/$* $(SYN_LIST_$*) $(or $(PNR_PARAMS_$*),$(SYN_PARAMS_$*))
+	  $(PNR_UNIT) $(or $(PNR_TOP_$*),$(SYN_TOP_$*)) $(BUILD)/pnr/$* $(or $(PNR_LIST_$*),$(SYN_LIST_$*)) \
+	  $(or $(PNR_PARAMS_$*),$(SYN_PARAMS_$*))
 
 # A unit that is not laid out is recorded as skipped, with its reason
 $(BUILD)/pnr/%.skipped: FORCE

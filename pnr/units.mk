@@ -2,7 +2,10 @@
 #
 # Every unit of synthesis under 40,000 cells is laid out whole. A larger
 # unit is laid out at the reduced sizes of the interface specification where
-# it has parameters for them, and is otherwise listed with its reason.
+# it has parameters for them. The hard decoder, link receive, link transmit
+# and the soft decoder have none, so their submodules are laid out as units
+# of their own, each at the parameters of its instance. What is left out is
+# listed with its reason.
 
 PNR_CONFIG := pnr/config.mk
 
@@ -10,21 +13,69 @@ PNR_UNITS := \
   tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo tro_rr_arbiter \
   tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check \
   ram_sp_hold ram_1r1w_deskew \
-  tro_rx_adapter tro_pc_encoder tro_replay_buffer \
-  tro_multipath_sched tro_path_manager tro_esc_queue tro_soft_rx \
-  tro_csr tro_switch_sched tro_flit_store
+  tro_rx_adapter tro_pc_encoder tro_esc_queue tro_csr \
+  $(PNR_HARD_DECODER_UNITS) $(PNR_LINK_RX_UNITS) $(PNR_LINK_TX_UNITS) $(PNR_SOFT_DECODER_UNITS) \
+  tro_replay_buffer tro_multipath_sched tro_path_manager tro_soft_rx tro_switch_sched tro_flit_store
 
 # Reduced sizes, those of the layout column of the parameter table
 PNR_PARAMS_tro_csr := PATHS=2 BUNDLES=1
 PNR_PARAMS_tro_switch_sched := PATHS=2 BUNDLES=1 SLOTS=64
 PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 
+# Submodules of the units without size parameters. A unit of this kind
+# names its module (PNR_TOP_), file lists (PNR_LIST_) and the parameters of
+# its instance where they differ from the module's defaults.
+pnr_path_lists := rtl/common.f rtl/path.f
+pnr_core_lists := rtl/common.f rtl/core.f
+
+# Hard decoder: row stage, engine, pass buffer and escalation. The pass
+# buffer holds 43,319 cells at the decoder's three slots, so it is laid out
+# at two (SLOTS is its size parameter).
+PNR_HARD_DECODER_UNITS := tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation
+PNR_TOP_hd_frame_out_2 := tro_hd_frame_out
+PNR_PARAMS_hd_frame_out_2 := SLOTS=2 SLOT_W=2
+
+# Link receive: the flit check is the common cell, and the two payload
+# buffers are 1R1W RAMs of six 512-bit words
+PNR_LINK_RX_UNITS := tro_lrx_window ram_1r1w_link
+PNR_TOP_ram_1r1w_link := tro_ram_1r1w
+PNR_LIST_ram_1r1w_link := rtl/common.f
+PNR_PARAMS_ram_1r1w_link := WIDTH=512 DEPTH=6 ADDR_W=3
+
+# Link transmit: the three frame buffers and the CRC terms of a stored or
+# replayed word, of the fixed fields and of the trailer
+PNR_LINK_TX_UNITS := tro_ltx_buffer crc32_data_word crc32_data_fixed crc32_state_trailer
+PNR_TOP_crc32_data_word := tro_crc32_data
+PNR_LIST_crc32_data_word := rtl/common.f
+PNR_PARAMS_crc32_data_word := DATA_W=512
+PNR_TOP_crc32_data_fixed := tro_crc32_data
+PNR_LIST_crc32_data_fixed := rtl/common.f
+PNR_PARAMS_crc32_data_fixed := DATA_W=3168
+PNR_TOP_crc32_state_trailer := tro_crc32_state
+PNR_LIST_crc32_state_trailer := rtl/common.f
+PNR_PARAMS_crc32_state_trailer := DATA_W=32
+
+# Soft decoder: the cross check and the stages of a SISO unit. The SISO unit
+# itself holds 52,896 cells, so its stages are the layout units.
+PNR_SOFT_DECODER_UNITS := tro_sd_cross_check tro_sd_soft_in tro_sd_least_reliable tro_sd_candidates \
+  tro_sd_choose tro_sd_extrinsic
+
+$(foreach unit,tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation tro_lrx_window tro_ltx_buffer,\
+  $(eval PNR_LIST_$(unit) := $(pnr_path_lists)))
+$(foreach unit,$(PNR_SOFT_DECODER_UNITS),$(eval PNR_LIST_$(unit) := $(pnr_core_lists)))
+$(foreach unit,$(filter tro_%,$(PNR_HARD_DECODER_UNITS) $(PNR_LINK_RX_UNITS) $(PNR_LINK_TX_UNITS) \
+  $(PNR_SOFT_DECODER_UNITS)),$(eval PNR_TOP_$(unit) := $(unit)))
+PNR_LIST_tro_lrx_window := rtl/common.f rtl/link.f
+PNR_LIST_tro_ltx_buffer := rtl/common.f rtl/link.f
+
 # Units that are not laid out, with the reason
-PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_rx tro_link_tx tro_soft_decoder tro_top
-PNR_REASON_tro_hard_decoder := 102,818 cells at full size and no size parameter
-PNR_REASON_tro_link_rx := 40,510 cells at full size and no size parameter
-PNR_REASON_tro_link_tx := 62,095 cells at full size and no size parameter
-PNR_REASON_tro_soft_decoder := 366,698 cells at full size and no size parameter
+PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_rx tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
+PNR_REASON_tro_hard_decoder := 102,818 cells and no size parameter: laid out by its submodules
+PNR_REASON_tro_link_rx := 40,510 cells and no size parameter: laid out by its submodules
+PNR_REASON_tro_link_tx := 62,095 cells and no size parameter: laid out by its submodules
+PNR_REASON_tro_soft_decoder := 366,698 cells and no size parameter: laid out by its submodules
+PNR_REASON_tro_sd_siso := 52,896 cells and no size parameter: laid out by its stages
+PNR_REASON_tro_sd_array := 155,834 cells of flops holding one 64x64 code block, with no submodule and no size parameter
 PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and a soft decoder, so it is laid out unit by unit
 
 # A lower utilization where a macro would not fit the square core of the
@@ -39,23 +90,16 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 # a track off M4, and routing ended with 799 violations at those edges. The
 # users of the 1R1W register file, whose 212 pins sit at 0.144 um pitch, keep
 # a halo of 8 um.
-#
-# Nearly every port path of the RAM units needs hold buffers, more than the
-# flow's hold repair adds before it stops, so these units repair hold once
-# more after the clock tree (hold_repair.tcl). The receive adapter aims hold
-# repair 25 ps past zero, because with 10 ps a path from a register to an
-# output ended 0.6 ps short on the extracted wires.
 PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
-PNR_HOLD_REPAIR := POST_CTS_TCL=$(CURDIR)/pnr/hold_repair.tcl
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
-PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=25
+PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS)
+PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS)
 
 # Units with more port bits than the default core's edges hold: pins on every
 # track of the pin layers, and a core sized for the pins (14,195 port bits of
 # the path manager, 18,596 of the escalation queue)
 PNR_PINS_EVERY_TRACK := "PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_OPTIONS_tro_path_manager := CORE_UTILIZATION=8 $(PNR_PINS_EVERY_TRACK)
-PNR_FLOW_OPTIONS_tro_esc_queue := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_tro_esc_queue := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK)
