@@ -1,11 +1,11 @@
 # Hold repair past the flow's buffer cap
 #
-# The flow's hold repair stops once its buffers reach a fifth of the cells.
-# In the RAM units, the receive adapter and the escalation queue nearly every
-# register sits on a port path, and each of these paths needs hold buffers
-# against the late latency of the port clock, so the repair stopped at the
-# cap with hundreds of ends still missing hold.
-# We repair hold once more here with the cap lifted.
+# The RAM macros ask 50 ps of hold on every pin. In the soft hold RAM nearly
+# all of its 2,048 write data bits and its address run from a port straight to
+# the macro pins, and each needs some 70 ps of buffers at the fast corner. The
+# flow's hold repair stops at its cap on hold buffers, which for a unit of 9
+# cells after synthesis is far below that, and left 963 ends short. We repair
+# hold once more here, after the clock tree, with the cap lifted.
 estimate_parasitics -placement
 repair_timing -hold -setup_margin $::env(SETUP_SLACK_MARGIN) -hold_margin $::env(HOLD_SLACK_MARGIN) \
   -max_buffer_percent 100 -verbose

@@ -89,13 +89,26 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 # of the deskew RAM's register files by 180 degrees, which put their pins half
 # a track off M4, and routing ended with 799 violations at those edges. The
 # users of the 1R1W register file, whose 212 pins sit at 0.144 um pitch, keep
-# a halo of 8 um.
+# a halo of 8 um. The hard decoder's escalation holds two banks of the soft
+# hold RAM's shape and is placed like it.
 PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
+
+# The soft hold RAM repairs hold once more after the clock tree, past the
+# flow's cap on hold buffers (hold_repair.tcl), because the 50 ps hold of the
+# macro pins asks for buffers on nearly every port bit. So does the hard
+# decoder's escalation, whose hold data run from a port to its macros.
+PNR_HOLD_REPAIR := POST_CTS_TCL=$(CURDIR)/pnr/hold_repair.tcl
+
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
-PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS)
+PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS)
+
+# The receive adapter aims hold repair 25 ps past zero. With 10 ps its paths
+# from a register to an output met hold on the estimated wires of repair and
+# ended up to 2.1 ps short on the extracted wires of the final report.
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) HOLD_SLACK_MARGIN=25
 
 # Units with more port bits than the default core's edges hold: pins on every
 # track of the pin layers, and a core sized for the pins (14,195 port bits of
@@ -103,3 +116,7 @@ PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(
 PNR_PINS_EVERY_TRACK := "PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_OPTIONS_tro_path_manager := CORE_UTILIZATION=8 $(PNR_PINS_EVERY_TRACK)
 PNR_FLOW_OPTIONS_tro_esc_queue := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK)
+
+# The frame buffer of link transmit has 3,658 port bits on some 1,400 um2 of
+# cells, more than the edges of the default core hold two tracks apart
+PNR_FLOW_OPTIONS_tro_ltx_buffer := CORE_UTILIZATION=25 $(PNR_PINS_EVERY_TRACK)
