@@ -77,6 +77,11 @@ utilization where its macros would not fit the default core.
      - ``WC``; ``WC BC``
      - Setup at the slow corner (SS, 0.63 V), hold at the fast one (FF,
        0.77 V), both timed at every step
+   * - ``PLATFORM_TCL``
+     - ``pnr/corner_modes.tcl``
+     - Reads the libraries of both corners and gives each corner a timing
+       mode of its own, so the port clock follows each corner's tree (see
+       the port clock below). It runs the platform's own script first.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - the six fakeram shapes
      - The macros that the RAM wrappers tile
@@ -112,15 +117,15 @@ utilization where its macros would not fit the default core.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
-       receive adapter aims hold 25 ps past zero, because at 10 ps a path
-       from a register to an output ended 0.6 ps short.
+       receive adapter aims hold 25 ps past zero, because at 10 ps its
+       paths from a register to an output ended up to 2.1 ps short.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
    * - ``POST_CTS_TCL``
      - flow default
-     - The RAM units, the receive adapter and the escalation queue repair
-       hold once more with ``pnr/hold_repair.tcl``, see below
+     - The soft hold RAM and the hard decoder's escalation repair hold once
+       more with ``pnr/hold_repair.tcl``, see below
 
 Every macro of the RAM wrappers has all its pins on its left edge, on M4 at
 three times the track pitch. The flow's macro placer turns and flips macros
@@ -137,12 +142,19 @@ violations on the pin edges of all eight macros. The unit's own pins then keep
 off the right edge, behind the macros, because the ports of the soft hold RAM
 could not cross the macro column to the cells (global routing overflowed).
 
-The flow's hold repair stops once its buffers reach a fifth of the cells. In
-the RAM units, the receive adapter and the escalation queue nearly every
-register is on a port path, and each of these paths needs hold buffers (see
-the port clock below), so that repair stopped with hundreds of ends still
-short. ``pnr/hold_repair.tcl`` repairs hold once more after the clock tree,
-with no cap. The deskew RAM took another 4,023 hold buffers there.
+The RAM units, the receive adapter and the escalation queue used to repair
+hold once more after the clock tree, past the flow's cap on hold buffers,
+because under one port clock for both corners nearly every port path needed
+padding at the fast corner. With a port clock for each corner the flow's own
+hold repair closes these (the deskew RAM now takes 1,171 hold buffers, where
+it took 4,023 in the second repair alone). One reason for the second repair
+still holds. The RAM macros ask 50 ps of hold at every pin, and in the soft
+hold RAM the 2,048 write data bits and the address run from a port straight
+to the macro pins, each needing some 70 ps of buffers at the fast corner. The
+flow's cap, counted against a unit of 9 cells after synthesis, stopped its
+repair with 963 ends short and the unit missed hold by 13.4 ps. The soft hold
+RAM and the hard decoder's escalation, whose hold data also run from a port to
+the macros, therefore still repair hold once more with ``pnr/hold_repair.tcl``.
 
 Constraints and port budget
 ---------------------------
@@ -156,21 +168,38 @@ at its registers as its latency, so a port is timed against a neighbour with a
 tree like this one. The earliest arrival is its early latency and the latest
 its late one. Each port has a separate maximum and minimum delay.
 
-The virtual clock has one latency for both corners, so it runs from the
-earliest arrival at the fast corner to the latest at the slow one. A clock
-latency report on the escalation queue as routed by ``make
-build/pnr/tro_esc_queue.result`` before these changes had the tree reach the
-registers from 152.8 ps to 202.9 ps at the fast corner and from 261.6 ps to
-346.4 ps at the slow one, and the port clock span 152.8 ps to 330.6 ps at
-both. A path from an input straight to an
-output was therefore checked for hold against a skew of 177.7 ps, which no
-single corner has, and the queue's request-to-refuse path missed hold by
-134.2 ps. Such paths, whose two ends are both registers of neighbours, now
-have a minimum delay of their own (table below) that takes the place of their
-hold check. Their setup check stays on the port clock. The one latency also
-makes a path from a register to an output need more hold buffers at the fast
-corner than a neighbour with the same tree would ask for, which is why the
-RAM units need so many.
+A neighbour sits at the same corner as the unit, so the port clock has to
+follow the tree of the corner that is being timed. The router keeps one
+latency for a virtual clock in a timing mode, and the flow's two corners are
+two scenes of one mode, so with the flow as it stands the port clock spanned
+the earliest arrival at the fast corner and the latest at the slow one. On the
+escalation queue the tree reached its registers from 152.8 ps to 202.9 ps at
+the fast corner and from 261.6 ps to 346.4 ps at the slow one, and the port
+clock ran from 152.8 ps to 330.6 ps at both. A path from a register to an
+output was then checked for hold at the fast corner against a capture 127.7 ps
+to 177.8 ps after the clock edge at its launching register, and hold repair
+padded nearly every port path: the queue grew from 22,273 cells after synthesis to
+77,260 after layout. A path from an input straight to an output was checked
+against a skew of 177.7 ps and needed a minimum delay of its own.
+
+``pnr/corner_modes.tcl`` therefore gives each corner a timing mode of its own,
+with one scene and the corner's libraries, and reads every constraint file of
+the flow into both modes. The flow sources it where the platform's own script
+would run, before the libraries are read, and it sources that script first.
+The hook after the floorplan aligns the port clock in each mode, so each
+corner's port clock follows that corner's tree alone. The routed escalation
+queue now has a port clock of 162.8 ps to 203.0 ps at the fast corner and
+282.1 ps to 344.8 ps at the slow one (``unit_figures.txt`` of ``make
+build/pnr/tro_esc_queue.result``). Each corner's own figures are given in the
+results below.
+
+Paths from an input straight to an output no longer have a minimum delay of
+their own. The 113.8 ps (5% of the period and the hold uncertainty) stood in
+for a hold check that charged them the spread of both corners together. With
+a port clock for each corner their hold check asks for that corner's spread
+of the tree and the hold uncertainty, which is the skew the two neighbours'
+registers can have, so the port clock checks them again like every other port
+path.
 
 .. list-table::
    :header-rows: 1
@@ -194,10 +223,6 @@ RAM units need so many.
    * - Clock uncertainty
      - 40 ps setup, 20 ps hold
      - Skew and jitter left over
-   * - Input to output, minimum delay
-     - 113.8 ps (5% and 20 ps)
-     - At each corner, without clock latency: the hold uncertainty and up to
-       5% of the period of skew between the two neighbours' registers
    * - Gated clock output (``gclk``)
      - no hold check
      - A clock for its user's registers, whose hold is checked against that
@@ -209,151 +234,221 @@ RAM units need so many.
 The reset ``rst_n`` is a false path in synthesis and in layout up to clock tree
 synthesis, because before placement it is one unbuffered net to every control
 register. Placement buffers it like any wide net, and ``pnr/time_reset.tcl``
-then takes the false path back, so the reset is timed at both corners, with its
-port delays, from the clock tree to the final report. That also takes the reset
-out of the input-to-output minimum delay, so the same script sets it again for
-the reset's paths to the outputs.
+then takes the false path back in both modes, so the reset is timed at both
+corners, with its port delays, from the clock tree to the final report.
 
 Results
 -------
 
-The table gives the latest run of each unit that had failed layout or had not
-been laid out, each by ``make build/pnr/UNIT.result`` with ``PNR_CORES=2`` (the
-receive adapter with ``BUILD=build/rx3``, while the proof of its run before
-was still going). The machine was shared with other runs, so the minutes
-(layout and proofs together) are only a rough guide. Slack is the worst of
-each check, in ps, on the extracted wires. The area is that of the cells and
-macros, and the utilization its share of the core. The units that passed
-before were not run again with the settings below.
+The table gives this round's run of each unit, each by ``make
+build/pnr/UNIT.result`` with ``PNR_CORES=2``, two layouts at a time on a
+shared machine, on the constraints and config above. The cells after layout
+include the hold buffers in brackets and the buffers that the flow puts on
+every port. Slack is the worst of each check, in ps, on the extracted wires.
+The area is that of the cells and macros (fill and taps aside), and the
+utilization its share of the core. The rows of earlier rounds, under one port
+clock for both corners, are replaced by these.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 6 11 11 11 5 16 6 10
+   :widths: 18 12 15 6 12 12 11 5 14 7
 
    * - Unit
-     - Cells
+     - Size
+     - Cells: synthesis, layout (hold buffers)
      - Macros
      - Area (um2), utilization
      - Setup WC, BC
      - Hold WC, BC
      - DRC
      - Proof
-     - Minutes
      - Result
-   * - ``tro_clock_gate``
-     - 8
+   * - ``tro_ram_sp``
+     - whole
+     - 7,401, 7,858 (47)
      - 0
-     - 2, 5%
-     - 190.6, 272.8
-     - 60.1, 41.3
+     - 1,147, 42%
+     - 641.3, 964.1
+     - 63.2, 21.6
      - 0
      - equivalent
-     - 1.2
      - pass
-   * - ``ram_sp_hold``
-     - 7,952
-     - 8
-     - 13,208, 27%
-     - 751.9, 864.0
-     - 3.8, 19.5
+   * - ``tro_ram_sp_tile``
+     - whole
+     - 1, 637 (115)
+     - 1
+     - 2,840, 26%
+     - 957.1, 1000.0
+     - 54.5, 10.2
      - 0
      - equivalent
-     - 5.2
+     - pass
+   * - ``tro_ram_1r1w``
+     - whole
+     - 7,473, 8,040 (46)
+     - 0
+     - 1,155, 42%
+     - 645.4, 958.5
+     - 44.1, 21.5
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_clock_gate``
+     - whole
+     - 3, 8 (0)
+     - 0
+     - 1, 2%
+     - 199.1, 272.8
+     - 68.5, 41.3
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_fifo``
+     - whole
+     - 529, 622 (7)
+     - 0
+     - 82, 46%
+     - 525.3, 620.1
+     - 42.9, 16.1
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_rr_arbiter``
+     - whole
+     - 28, 40 (1)
+     - 0
+     - 4, 61%
+     - 391.3, 556.1
+     - 37.2, 17.1
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_crc32_data``
+     - whole
+     - 48, 83 (0)
+     - 0
+     - 8, 64%
+     - 326.8, 526.8
+     - 52.1, 14.8
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_crc32_state``
+     - whole
+     - 58, 122 (0)
+     - 0
+     - 13, 67%
+     - 308.6, 514.4
+     - 68.2, 22.8
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_crc32_step``
+     - whole
+     - 56, 128 (0)
+     - 0
+     - 15, 67%
+     - 287.5, 507.5
+     - 68.5, 23.3
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_flit_check``
+     - whole
+     - 3,698, 4,485 (149)
+     - 0
+     - 642, 45%
+     - 617.7, 950.9
+     - 27.6, 16.1
+     - 0
+     - equivalent
      - pass
    * - ``ram_1r1w_deskew``
-     - 9,441
+     - 512x24
+     - 2,078, 5,008 (1,171)
      - 8
-     - 3,223, 25%
-     - 367.1, 858.4
-     - 13.5, 16.8
+     - 2,757, 22%
+     - 734.1, 972.9
+     - 10.9, 3.1
      - 0
      - equivalent
-     - 2.4
+     - pass
+   * - ``tro_pc_encoder``
+     - whole
+     - 10,497, 12,503 (317)
+     - 0
+     - 1,640, 45%
+     - 539.2, 628.0
+     - 33.5, 9.4
+     - 0
+     - equivalent
      - pass
    * - ``tro_esc_queue``
-     - 77,260
+     - whole
+     - 22,273, 47,788 (3,837)
      - 8
-     - 20,497, 33%
-     - 47.8, 291.3
-     - 41.4, 7.4
+     - 17,570, 28%
+     - 61.5, 381.0
+     - 26.5, 5.5
      - 0
      - equivalent
-     - 26.4
      - pass
-   * - ``tro_rx_adapter``
-     - 65,712
-     - 32
-     - 16,466, 27%
-     - 76.8, 318.4
-     - 22.6, 2.1
+   * - ``tro_csr``
+     - PATHS=2 BUNDLES=1
+     - 10,913, 12,245 (293)
+     - 0
+     - 1,539, 44%
+     - 371.3, 626.2
+     - 40.1, 10.8
      - 0
      - equivalent
-     - 19.9
      - pass
-   * - ``tro_flit_store`` (reduced)
-     - 45,657
-     - 24
-     - 42,833, 42%
-     - 137.9, 553.5
-     - 51.9, 12.0
+   * - ``tro_lrx_window``
+     - whole
+     - 3,490, 3,908 (81)
+     - 0
+     - 489, 44%
+     - 650.1, 972.0
+     - 42.2, 15.9
      - 0
      - equivalent
-     - 19.4
      - pass
-   * - ``tro_soft_rx``
-     - 41,282
+   * - ``tro_sd_cross_check``
+     - whole
+     - 6,496, 7,218 (0)
      - 0
-     - 5,646, 47%
-     - 45.8, 348.2
-     - 36.3, 11.2
+     - 934, 44%
+     - 810.4, 1040.8
+     - 102.2, 48.0
      - 0
-     - undecided
-     - 34.5
-     - fail, known
+     - equivalent
+     - pass
+   * - ``tro_sd_least_reliable``
+     - whole
+     - 7,291, 7,835 (33)
+     - 0
+     - 1,024, 42%
+     - 438.3, 866.1
+     - 53.9, 14.0
+     - 0
+     - equivalent
+     - pass
 
-The clock gate and the two RAM units were laid out before paths from an input
-straight to an output had their own minimum delay. That delay changes nothing
-for them: the RAM units have no such path, and the clock gate's only one ends
-at ``gclk``, which has no hold check.
 
-The flit store keeps the flow's own macro placement, which turned two of its
-24 macros by 180 degrees and flipped three top to bottom, and still routed
-without a violation.
-
-The earlier attempts with these settings were as follows. With its macros on the
-0.432 um grid the deskew RAM ended routing with 3,211 violations, and with the
-flow's hold repair alone it then missed hold by 45.5 ps. The soft hold RAM
-overflowed global routing twice, with the macro placer's placement and with
-the macro columns and pins on all four edges. The escalation queue missed hold
-by 134.2 ps on ``s_esc_req`` to ``s_esc_refuse`` under the port clock, then by
-101.4 ps on ``rst_n`` to ``s_esc_refuse`` while the reset still lost its
-minimum delay in ``pnr/time_reset.tcl``. The receive adapter missed hold by
-14.8 ps on ``rst_n`` to ``lock_lost`` before the minimum delay, and then by
-0.6 ps on a path from a register to an output.
-
-Hold buffers make up most of the cells of these units. The escalation queue
-has 22,273 cells after synthesis and 77,260 after layout, the receive adapter
-20,495 and 65,712, the deskew RAM 2,078 and 9,441. Nearly all of them pad
-paths between registers and ports at the fast corner, where the port clock's
-one latency is far later than the tree (see the port clock above).
-
-For the soft receive unit the routed netlist was proved equal to the
-synthesized one register by register. Every proof that involves the RTL ended
-without an answer: from power-up, of the routed and of the synthesized netlist
-in the run above, and from the reset, of both, run separately on the same
-netlists with the jobs that the runner now writes, each for its 1,200 s. The
-step from the RTL to the synthesized netlist is the one left open. The switch
-scheduler at its reduced size was not laid out again.
+The escalation queue is the unit that the port clock for each corner was
+first tried on. It has 22,273 cells after synthesis and 47,788 after layout,
+of which 3,837 are hold buffers and 18,595 are the buffers on its 18,596 port
+bits. Under one port clock it had 77,260 cells, most of them hold buffers, and
+needed the second hold repair. The receive adapter went from 65,712 cells to
+38,370 and the deskew RAM from 9,441 to 5,008.
 
 Units and sizes
 ---------------
 
 Every unit of ``syn/synth.mk`` under 40,000 cells at full size is laid out
 whole. A larger unit is laid out at the layout sizes of the parameter table in
-the interface specification where its RTL takes them as parameters. The units
-without such parameters are not laid out, and ``make pnr`` lists them as
-skipped with their reason. The cell counts below are those of ``make synth``
-at full size.
+the interface specification where its RTL takes them as parameters. The cell
+counts below are those of synthesis at full size.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +467,7 @@ at full size.
      - 8 macros each
    * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
      - whole
-     - 20,495, 10,497 and 34,314 cells
+     - 20,515, 10,497 and 34,314 cells
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
@@ -387,17 +482,17 @@ at full size.
      - ``PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32``
      - 220,463 cells at full size
    * - ``tro_hard_decoder``
-     - not laid out
-     - 102,818 cells and no size parameter
+     - by its submodules
+     - 102,818 cells
    * - ``tro_link_rx``
-     - not laid out
-     - 40,510 cells and no size parameter
+     - by its submodules
+     - 40,510 cells
    * - ``tro_link_tx``
-     - not laid out
-     - 62,095 cells and no size parameter
+     - by its submodules
+     - 62,095 cells
    * - ``tro_soft_decoder``
-     - not laid out
-     - 366,698 cells and no size parameter
+     - by its submodules, the SISO unit by its stages
+     - 366,698 cells
    * - ``tro_top``
      - not laid out
      - At the layout sizes it still holds two hard decoders and a soft
@@ -405,7 +500,87 @@ at full size.
 
 The hard decoder, link receive, link transmit and the soft decoder fix their
 sizes by the 64x64 code block and the 400-byte frame, which no parameter
-scales. To lay them out whole, a parameter for the number of rows in flight
-(hard decoder), for the frame buffers and the window of 64 (link receive and
-transmit) or for the number of SISO units (soft decoder) would be needed, or
-a layout run that takes over 40,000 cells in one piece.
+scales. Each is laid out by its submodules instead, every one a unit of
+``pnr/units.mk`` with the parameters of its instance, the same config and the
+same constraints. A submodule's ports get the unit port budget like any
+unit's, although in its parent some of them are driven by registers and some
+by logic. A submodule that holds more than 40,000 cells itself is laid out at
+a reduced size where it has a size parameter, or by its own submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 14 36
+
+   * - Parent
+     - Layout unit (module)
+     - Cells
+     - Size and note
+   * - Hard decoder
+     - ``tro_hd_row_stage``
+     - 15,403
+     - whole
+   * -
+     - ``tro_hd_engine``
+     - 26,158
+     - whole
+   * -
+     - ``hd_frame_out_2`` (``tro_hd_frame_out``)
+     - 43,319
+     - ``SLOTS=2`` (the decoder has 3), its size parameter
+   * -
+     - ``tro_hd_escalation``
+     - 14,838
+     - whole, 16 macros of the soft hold RAM's shape
+   * - Link receive
+     - ``tro_lrx_window``
+     - 3,490
+     - whole
+   * -
+     - ``ram_1r1w_link`` (``tro_ram_1r1w``)
+     -
+     - ``WIDTH=512 DEPTH=6 ADDR_W=3``, the two payload buffers
+   * -
+     - ``tro_flit_check``
+     -
+     - the common cell
+   * - Link transmit
+     - ``tro_ltx_buffer``
+     - 9,546
+     - whole, three in the parent
+   * -
+     - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
+     -
+     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``
+   * -
+     - ``crc32_state_trailer`` (``tro_crc32_state``)
+     -
+     - ``DATA_W=32``
+   * - Soft decoder
+     - ``tro_sd_cross_check``
+     - 6,496
+     - whole
+   * -
+     - ``tro_sd_array``
+     - 155,834
+     - not laid out, see below
+   * -
+     - ``tro_sd_siso`` (four in the parent)
+     - 52,896
+     - by its stages: ``tro_sd_soft_in`` (5,111, two in the unit),
+       ``tro_sd_least_reliable`` (7,291), ``tro_sd_candidates`` (12,179),
+       ``tro_sd_choose`` (11,837) and ``tro_sd_extrinsic`` (9,564)
+
+The soft decoder's array holds the channel values, extrinsic values and
+decisions of one 64x64 block in flops and turns them by a row or a column
+group every cycle. It has no submodule and no parameter that changes its size,
+which the code block fixes, so it is not laid out.
+
+The logic of each parent outside its submodules (its glue) is not laid out
+apart from them, because the flow takes a unit flat from its RTL. A glue level
+alone would need its submodules as placed blocks with abstracts and timing
+models, which this flow does not build. The glue holds some 3,100 cells of the
+hard decoder and some 1,800 of a SISO unit (the difference between the unit
+and its submodules in synthesis). In link receive and link transmit it is
+most of the unit (the frame state, the window bookkeeping and the muxes in
+front of the buffers), so these two are also laid out whole, past the 40,000
+cells by 510 and 22,095 cells, which covers their glue.
