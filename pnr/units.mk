@@ -42,6 +42,11 @@ PNR_TOP_ram_1r1w_link := tro_ram_1r1w
 PNR_LIST_ram_1r1w_link := rtl/common.f
 PNR_PARAMS_ram_1r1w_link := WIDTH=512 DEPTH=6 ADDR_W=3
 
+# At six words the RAM's RTL reads words 6 and 7 of its 3-bit address as x,
+# which link receive never asks for. The proof takes that x as any value: with
+# the x to be matched whatever it holds, it ended undecided.
+PNR_UNDEFINED_READS_ram_1r1w_link := 1
+
 # Link transmit: the three frame buffers and the CRC terms of a stored or
 # replayed word, of the fixed fields and of the trailer
 PNR_LINK_TX_UNITS := tro_ltx_buffer crc32_data_word crc32_data_fixed crc32_state_trailer
