@@ -413,6 +413,26 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_ltx_buffer``
+     - whole
+     - 9,546, 16,630 (3,053)
+     - 0
+     - 1,998, 35%
+     - 898.3, 1083.9
+     - 42.3, 8.1
+     - 0
+     - equivalent
+     - pass
+   * - ``crc32_data_word``
+     - DATA_W=512
+     - 2,890, 3,469 (0)
+     - 0
+     - 489, 46%
+     - 92.4, 417.5
+     - 173.0, 74.4
+     - 0
+     - equivalent
+     - pass
    * - ``tro_sd_cross_check``
      - whole
      - 6,496, 7,218 (0)
@@ -423,6 +443,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_sd_soft_in``
+     - whole
+     - 5,111, 6,070 (0)
+     - 0
+     - 643, 45%
+     - 5.8, 361.2
+     - 69.5, 23.7
+     - 0
+     - equivalent
+     - pass
    * - ``tro_sd_least_reliable``
      - whole
      - 7,291, 7,835 (33)
@@ -430,6 +460,36 @@ clock for both corners, are replaced by these.
      - 1,024, 42%
      - 438.3, 866.1
      - 53.9, 14.0
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_sd_candidates``
+     - whole
+     - 12,179, 14,996 (1,285)
+     - 0
+     - 1,846, 46%
+     - 631.6, 961.1
+     - 9.5, 9.0
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_sd_choose``
+     - whole
+     - 11,837, 13,153 (336)
+     - 0
+     - 1,575, 43%
+     - 549.1, 927.2
+     - 9.8, 9.8
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_sd_extrinsic``
+     - whole
+     - 9,564, 11,708 (475)
+     - 0
+     - 1,372, 46%
+     - 433.3, 865.4
+     - 10.6, 10.4
      - 0
      - equivalent
      - pass
