@@ -110,10 +110,12 @@ PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_H
 PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
 
-# The receive adapter aims hold repair 25 ps past zero. With 10 ps its paths
-# from a register to an output met hold on the estimated wires of repair and
-# ended up to 2.1 ps short on the extracted wires of the final report.
-PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) HOLD_SLACK_MARGIN=25
+# The receive adapter aims hold repair 40 ps past zero. Its paths from a
+# register to an output meet hold on the estimated wires of repair and lose
+# up to 25 ps on the extracted wires of the final report, where the clock
+# tree's spread, and so the port clock's span, comes out otherwise. With 10
+# ps they ended 2.1 ps short, with 25 ps 0.2 ps short.
+PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) HOLD_SLACK_MARGIN=40
 
 # Units with more port bits than the default core's edges hold: pins on every
 # track of the pin layers, and a core sized for the pins (14,195 port bits of
