@@ -98,11 +98,11 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 # hold RAM's shape and is placed like it.
 PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
 
-# The soft hold RAM repairs hold once more after the clock tree, past the
-# flow's cap on hold buffers (hold_repair.tcl), because the 50 ps hold of the
-# macro pins asks for buffers on nearly every port bit. So does the hard
-# decoder's escalation, whose hold data run from a port to its macros.
-PNR_HOLD_REPAIR := POST_CTS_TCL=$(CURDIR)/pnr/hold_repair.tcl
+# The soft hold RAM repairs hold once more on the global routes, past the
+# flow's cap on hold buffers (global_route_hold.tcl), because the 50 ps hold
+# of the macro pins asks for buffers on nearly every port bit. So does the
+# hard decoder's escalation, whose hold data run from a port to its macros.
+PNR_HOLD_REPAIR := POST_GLOBAL_ROUTE_TCL=$(CURDIR)/pnr/global_route_hold.tcl
 
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
