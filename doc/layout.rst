@@ -117,15 +117,14 @@ utilization where its macros would not fit the default core.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
-       receive adapter aims hold 25 ps past zero, because at 10 ps its
-       paths from a register to an output ended up to 2.1 ps short.
+       receive adapter aims hold 40 ps past zero, see the results.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
-   * - ``POST_CTS_TCL``
+   * - ``POST_GLOBAL_ROUTE_TCL``
      - flow default
      - The soft hold RAM and the hard decoder's escalation repair hold once
-       more with ``pnr/hold_repair.tcl``, see below
+       more with ``pnr/global_route_hold.tcl``, see below
 
 Every macro of the RAM wrappers has all its pins on its left edge, on M4 at
 three times the track pitch. The flow's macro placer turns and flips macros
@@ -150,11 +149,15 @@ hold repair closes these (the deskew RAM now takes 1,171 hold buffers, where
 it took 4,023 in the second repair alone). One reason for the second repair
 still holds. The RAM macros ask 50 ps of hold at every pin, and in the soft
 hold RAM the 2,048 write data bits and the address run from a port straight
-to the macro pins, each needing some 70 ps of buffers at the fast corner. The
-flow's cap, counted against a unit of 9 cells after synthesis, stopped its
-repair with 963 ends short and the unit missed hold by 13.4 ps. The soft hold
-RAM and the hard decoder's escalation, whose hold data also run from a port to
-the macros, therefore still repair hold once more with ``pnr/hold_repair.tcl``.
+to the macro pins, each needing some 70 ps of buffers at the fast corner. These
+paths meet hold on the placement's estimates after the clock tree, and on the
+global routes the flow's repair stopped at its cap on hold buffers, counted
+against a unit of 9 cells after synthesis, with 963 ends short. The unit
+missed hold by 13.4 ps, the same with the second repair after the clock tree,
+where it found nothing to do. The soft hold RAM and the hard decoder's
+escalation, whose hold data also run from a port to the macros, therefore
+repair hold once more after the flow's repair on the global routes, with no
+cap (``pnr/global_route_hold.tcl``), and route the changed nets.
 
 Constraints and port budget
 ---------------------------
@@ -373,6 +376,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_rx_adapter``
+     - whole
+     - 20,515, 48,422 (18,811)
+     - 32
+     - 14,402, 24%
+     - 241.3, 477.8
+     - 33.2, 0.6
+     - 0
+     - equivalent
+     - pass
    * - ``tro_pc_encoder``
      - whole
      - 10,497, 12,503 (317)
@@ -403,6 +416,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_hd_row_stage``
+     - whole
+     - 15,403, 18,889 (1,010)
+     - 0
+     - 2,284, 46%
+     - 468.5, 882.1
+     - 36.9, 12.1
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,490, 3,908 (81)
@@ -430,6 +453,16 @@ clock for both corners, are replaced by these.
      - 489, 46%
      - 92.4, 417.5
      - 173.0, 74.4
+     - 0
+     - equivalent
+     - pass
+   * - ``crc32_state_trailer``
+     - DATA_W=32
+     - 168, 233 (0)
+     - 0
+     - 31, 49%
+     - 245.8, 483.8
+     - 104.2, 40.3
      - 0
      - equivalent
      - pass
@@ -499,8 +532,17 @@ The escalation queue is the unit that the port clock for each corner was
 first tried on. It has 22,273 cells after synthesis and 47,788 after layout,
 of which 3,837 are hold buffers and 18,595 are the buffers on its 18,596 port
 bits. Under one port clock it had 77,260 cells, most of them hold buffers, and
-needed the second hold repair. The receive adapter went from 65,712 cells to
-38,370 and the deskew RAM from 9,441 to 5,008.
+needed the second hold repair. The deskew RAM went from 9,441 cells to 5,008.
+
+The receive adapter's paths from a register to an output meet hold on the
+estimated wires of repair and lose slack on the extracted wires of the final
+report, where the clock tree's spread, and with it the span of the port
+clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
+2.1 ps short (38,370 cells, 8,755 hold buffers), with 25 ps 0.2 ps short
+(43,979 cells, 14,369 hold buffers), and with 40 ps it passes with 0.6 ps
+(48,422 cells, 18,811 hold buffers, against 65,712 cells under one port
+clock). A hold repair on the routed wires would need fewer buffers, and the
+flow has none.
 
 Units and sizes
 ---------------
