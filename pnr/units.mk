@@ -95,7 +95,8 @@ PNR_REASON_tro_top := at the reduced sizes it still holds two hard decoders and 
 # a track off M4, and routing ended with 799 violations at those edges. The
 # users of the 1R1W register file, whose 212 pins sit at 0.144 um pitch, keep
 # a halo of 8 um. The hard decoder's escalation holds two banks of the soft
-# hold RAM's shape and is placed like it.
+# hold RAM's shape and is placed like it, in a core of half the density,
+# because at 25% global routing overflowed on some 171,000 tracks.
 PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_PINS_ARGS=-exclude right:*"
 
 # The soft hold RAM repairs hold once more on the global routes, past the
@@ -107,7 +108,7 @@ PNR_HOLD_REPAIR := POST_GLOBAL_ROUTE_TCL=$(CURDIR)/pnr/global_route_hold.tcl
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
 PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=12 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
 
 # The receive adapter aims hold repair 40 ps past zero. Its paths from a
