@@ -103,12 +103,16 @@ PNR_MACRO_COLUMNS := MACRO_PLACEMENT_TCL=$(CURDIR)/pnr/macro_columns.tcl "PLACE_
 # flow's cap on hold buffers (global_route_hold.tcl), because the 50 ps hold
 # of the macro pins asks for buffers on nearly every port bit. So does the
 # hard decoder's escalation, whose hold data run from a port to its macros.
+# Both aim hold 40 ps past zero: the few registers of the soft hold RAM set
+# the port clock's early latency, which came out 20.7 ps earlier on the
+# extracted wires than on the global routes, and its port paths ended 14.2 ps
+# short with 10 ps.
 PNR_HOLD_REPAIR := POST_GLOBAL_ROUTE_TCL=$(CURDIR)/pnr/global_route_hold.tcl
 
 PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
-PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
-PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=12 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR)
+PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=40
+PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=12 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=40
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
 
 # The receive adapter aims hold repair 40 ps past zero. Its paths from a
