@@ -460,5 +460,5 @@ Later findings
      - In the RTL, set ``INIT_ACK`` in a control flit only once the zeroed
        counts reach link transmit, or build the flit's counts and
        ``INIT_ACK`` from the same cycle. Not applied on this branch.
-     - ``top_link`` seed 81 in the simulator, through the partner model's
-       credit check (listed in ``dv/known_failures``)
+     - ``top_link`` seed 81 in both simulators, through the partner
+       model's credit check (listed in ``dv/known_failures``)

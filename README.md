@@ -164,7 +164,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone has 0 ps in the estimate and 10.9 ps in the timing report, little margin for the whole block.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
-- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-9). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
+- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81 in both simulators, listed in `dv/known_failures`; design review, LF-9). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
