@@ -48,8 +48,8 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
 | Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (bound 99 of the interface specification) | `make test` (`top_link` seed 98) |
-| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move, against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
-| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549), replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
+| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move in the simulator (96.53%, 97.40% and 97.91% in Verilator), against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
+| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549) in the simulator, 416 and 1,346 in Verilator, replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
@@ -178,7 +178,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The path manager alone has 7 ps of setup slack in synthesis's layout estimate and 32.3 ps in its timing report (`make synth`, unit `tro_path_manager`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. Before the link-state words were applied as successor lists it had 12 ps and 15.1 ps. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Runs on slightly different RTL of this change gave 0 to 15 ps in the estimate and -13.4 to 32.3 ps in the timing report, so these figures move by some 20 ps with small edits.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
-- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-14). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
+- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81 in both simulators, listed in `dv/known_failures`; design review, LF-14). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
