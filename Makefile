@@ -56,7 +56,7 @@ help:
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make test      every bench on its seeds in both simulators, the model's tests and the generated files"
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
-	@echo "make mutants   the mutant table against the catching benches"
+	@echo "make mutants   the mutant table against the catching benches (MUTANT_IDS=\"M22 M23\" runs those rows alone)"
 	@echo "make model     Murphi models (outside CI)"
 	@echo "make coverage  line and branch coverage and covergroup bins of every bench and seed, from the Verilator runs of make test"
 	@echo "make regress   the top bench's random test on the seeds of dv/tb/top_link/regress_seeds (outside CI)"
@@ -180,9 +180,11 @@ throughput: $(BUILD)/test/top_link/$(if $(filter verilator,$(THROUGHPUT_SIMULATO
 	  --timeout $(THROUGHPUT_TIMEOUT) -- scripts/run_bench run top_link $(THROUGHPUT_SIMULATOR) 12 $(BUILD)/test/top_link
 	@grep -h 'throughput' $(BUILD)/throughput/result.log | grep -v '^tb_top_link: seed' || true
 
-# Mutants
+# Mutants, all rows of the enabled units, or those of MUTANT_IDS alone
+MUTANT_IDS ?=
 mutants:
-	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)"
+	@scripts/mutants_run --table dv/mutants/mutants.tsv --known dv/mutants/survivors --units "$(MUTANT_UNITS)" \
+	  $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)")
 
 # Formal proofs, one .sby file per unit in formal/, each with its tasks in
 # the list below and a cover task that shows the properties can be reached.
