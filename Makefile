@@ -54,12 +54,12 @@ export BUILD PYTHON JOBS BENCH_TIMEOUT CHECK_TIMEOUT MUTANT_TIMEOUT
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
-	@echo "make test      every bench on its seeds in both simulators, the model's tests and the generated files"
+	@echo "make test      every bench on its seeds in both simulators (the top's mixed seeds short), the model's tests and the generated files"
 	@echo "make elab      synthesis reads every shipped build and checks its structure"
 	@echo "make mutants   the mutant table against the catching benches (MUTANT_IDS=\"M22 M23\" runs those rows alone)"
 	@echo "make model     Murphi models (outside CI)"
 	@echo "make coverage  line and branch coverage and covergroup bins of every bench and seed, from the Verilator runs of make test"
-	@echo "make regress   the top bench's random test on the seeds of dv/tb/top_link/regress_seeds (outside CI)"
+	@echo "make regress   the top bench's random test at full length on the seeds of dv/tb/top_link/regress_seeds (outside CI)"
 	@echo "make formal    formal proofs of the common cells, the flit store and the replay buffer"
 	@echo "make formal-deep  the deeper bounded proofs, outside CI"
 	@echo "make accuracy  soft decoding accuracy on 10,000 blocks (outside CI)"
@@ -125,6 +125,9 @@ $(BUILD)/elab/%: FORCE
 BENCH_DIRS := $(notdir $(patsubst %/,%,$(wildcard dv/tb/*/)))
 BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb/*/bench.f))))
 bench_seeds = $(shell cat dv/tb/$(1)/seeds 2>/dev/null)
+# Plusargs that every make test run of a bench gets, from its test_plusargs
+# file (the top bench's mixed seeds run short there, and long in make regress)
+bench_plusargs = $(strip $(shell cat dv/tb/$(1)/test_plusargs 2>/dev/null))
 TEST_PROBLEMS := $(if $(BENCHES),,--missing "no testbench in dv/tb") \
   $(foreach bench,$(filter-out $(BENCHES),$(BENCH_DIRS)),--missing "dv/tb/$(bench) has no bench.f") \
   $(foreach bench,$(BENCHES),$(if $(call bench_seeds,$(bench)),,--missing "dv/tb/$(bench) has no seeds"))
@@ -164,7 +167,8 @@ run_needs = $(BUILD)/test/$(call run_bench,$(1))/$(if $(filter verilator,$(call 
 
 .SECONDEXPANSION:
 $(BUILD)/test/%: $$(call run_needs,$$*) FORCE
-	@scripts/check --key $(call run_bench,$*):$(call run_seed,$*):$(call run_simulator,$*) --out $@ --timeout $(BENCH_TIMEOUT) -- \
+	@RUN_PLUSARGS='$(strip $(call bench_plusargs,$(call run_bench,$*)) $(RUN_PLUSARGS))' \
+	  scripts/check --key $(call run_bench,$*):$(call run_seed,$*):$(call run_simulator,$*) --out $@ --timeout $(BENCH_TIMEOUT) -- \
 	  scripts/run_bench run $(call run_bench,$*) $(call run_simulator,$*) $(call run_seed,$*) $(BUILD)/test/$(call run_bench,$*)
 
 $(MODEL_TEST_RESULT): FORCE
@@ -233,13 +237,20 @@ coverage: $(VERILATOR_RUN_RESULTS)
 	  $(if $(BENCHES),,--missing "no testbench in dv/tb") $(VERILATOR_RUN_RESULTS)
 	@$(PYTHON) scripts/summarize --label coverage --known $(KNOWN_FAILURES) $(COVERAGE_RESULT)
 
-# The top bench's random test on the longer seed list, outside CI
+# The top bench's random test on the longer seed list at its full length,
+# outside CI. The runs use the builds of make test but keep their results and
+# coverage data apart, because make test runs the same seeds short.
 REGRESS_SEEDS := $(shell cat dv/tb/top_link/regress_seeds 2>/dev/null)
-REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS),$(foreach simulator,$(SIMULATORS),$(BUILD)/test/top_link/$(simulator)/$(seed)))
+REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS),$(foreach simulator,$(SIMULATORS),$(BUILD)/regress/top_link/$(simulator)/$(seed)))
 
 regress: $(REGRESS_RESULTS)
 	@$(PYTHON) scripts/summarize --label regress --known $(KNOWN_FAILURES) \
 	  $(if $(REGRESS_SEEDS),,--missing "no seeds in dv/tb/top_link/regress_seeds") $(REGRESS_RESULTS)
+
+$(BUILD)/regress/%: $$(call run_needs,$$*) FORCE
+	@COVERAGE_DIR=$(BUILD)/regress/$(call run_bench,$*)/verilator/coverage \
+	  scripts/check --key $(call run_bench,$*):$(call run_seed,$*):$(call run_simulator,$*) --out $@ --timeout $(BENCH_TIMEOUT) -- \
+	  scripts/run_bench run $(call run_bench,$*) $(call run_simulator,$*) $(call run_seed,$*) $(BUILD)/test/$(call run_bench,$*)
 
 # Murphi models, outside CI, with each model's rumur options. Each runs to
 # exhaustion on one thread, with deadlock detection and its liveness property.

@@ -113,10 +113,11 @@ planned, and its status changes as the tests land.
        events in a random order between stretches of uniform or bursty
        traffic on both VCs, with PHY backpressure both ways and random
        register reads. See the section on the mixed random test below.
-       ``make test`` runs seeds 100 to 107 and ``make regress`` seeds 100
-       to 163. A mixed seed holds up to 3 GB in the simulator, so the top
-       bench's ``seeds`` file spreads seeds 100 to 107 among the directed
-       seeds, and ``make test`` does not start them all at once.
+       ``make test`` runs seeds 100 to 107 short and ``make regress`` seeds
+       100 to 163 at full length (see below). A mixed seed holds up to 3 GB
+       in the simulator, so the top bench's ``seeds`` file spreads seeds 100
+       to 107 among the directed seeds, and ``make test`` does not start
+       them all at once.
    * - Random start state
      - runs
      - Every module that a bench compiles from ``rtl/`` and the macro
@@ -695,6 +696,17 @@ order per source, VC and destination), the partner models (no protocol error,
 nothing beyond credit), the port rules of the bench and the bound checkers.
 Parking is held off outside its own event with a ``LOAD`` of 0x5000, so a
 light stretch of traffic never parks a path by surprise.
+
+``make test`` runs the mixed seeds short, with the plusarg ``+mixed_short``
+that the bench's ``test_plusargs`` file gives every run of ``make test``. A
+short run cuts the traffic between events, the noise window and the settling
+after the noise, lost ACK, path down and reset events to a quarter. A seed
+draws its layout and the order of its events before any traffic, so both
+stay the same in a short run, while the details drawn later (such as the
+noisy paths or the kind of path down) can differ. Every check of the table
+below runs. The settling before and after the escalation overflow keeps its
+full length, because its counters must be at rest when they are compared.
+``make regress`` runs its seeds at full length.
 
 .. list-table::
    :header-rows: 1

@@ -23,6 +23,14 @@ localparam int MIXED_PARK_LIMIT = 12000;
 localparam int MIXED_WAKE_LIMIT = 8000;
 localparam int MIXED_INIT_LIMIT = 8000;
 
+// A short run (+mixed_short, which make test gives) cuts the traffic between
+// events, the noise and the settling after an event to a quarter, and every
+// check still runs. A seed draws its layout and the order of its events
+// before any traffic, so both stay the same. The settling around the
+// escalation overflow keeps its full length, because its counters must have
+// come to rest.
+localparam int MIXED_SHORT_DIVISOR = 4;
+
 // Soft-damaged blocks at once, well past four queue entries and two decoders
 localparam int MIXED_OVERFLOW_BLOCKS = 10;
 
@@ -60,6 +68,7 @@ int mixed_response_permille = 500;
 int mixed_flits_rx_seen[PATHS];
 int mixed_events_done[MIXED_EVENTS];
 int mixed_register_accesses = 0;
+int mixed_divisor = 1;
 
 // What each event drew, for the coverage data
 int mixed_sampled_event;
@@ -220,6 +229,11 @@ task automatic mixed_register_access();
   endcase
 endtask
 
+// A stretch of traffic, shortened in a short run
+function automatic int mixed_window(input int count);
+  return count / mixed_divisor;
+endfunction
+
 // Traffic for a while, with bursts and register accesses
 task automatic mixed_run(input int count);
   longint run_end;
@@ -270,10 +284,10 @@ task automatic mixed_noise();
   line_serial++;
   $display("tb_top_link: cycle %0d raw BER %0.0e into %0d paths", cycle, MIXED_NOISE_BER[level],
            noisy);
-  mixed_run(MIXED_NOISE_MIN + int'($urandom % MIXED_GAP_SPAN));
+  mixed_run(mixed_window(MIXED_NOISE_MIN + int'($urandom % MIXED_GAP_SPAN)));
   foreach (mixed_paths[i]) ber_up[mixed_paths[i]] = BER_LOW;
   line_serial++;
-  mixed_run(MIXED_SETTLE);
+  mixed_run(mixed_window(MIXED_SETTLE));
   wait_until_up("after the noise", up);
   mixed_escalation_counts(escalated, ended);
   $display("tb_top_link: after the noise %0d escalations, %0d ended", escalated, ended);
@@ -335,7 +349,7 @@ task automatic mixed_lost_ack();
   end
   mixed_wait_losses("lost ACK carriers");
   mixed_pick_traffic();
-  mixed_run(MIXED_SETTLE);
+  mixed_run(mixed_window(MIXED_SETTLE));
 endtask
 
 // One path leaves and comes back: a partner restart, a disable by register,
@@ -367,7 +381,7 @@ task automatic mixed_path_down();
   endcase
   mixed_run(500);
   wait_until_up("path back", up);
-  mixed_run(MIXED_SETTLE / 2);
+  mixed_run(mixed_window(MIXED_SETTLE / 2));
 endtask
 
 // Light load parks a path of a bundle with two or more; then any load wakes it
@@ -456,7 +470,7 @@ task automatic mixed_reset();
   check(initialized, "a partner did not initialize its bundle after the reset");
   u_scoreboard.allow_initialization_loss();
   wait_until_up("after reset", up);
-  mixed_run(MIXED_SETTLE / 2);
+  mixed_run(mixed_window(MIXED_SETTLE / 2));
 endtask
 
 task automatic test_mixed();
@@ -464,6 +478,8 @@ task automatic test_mixed();
   bit drained;
   int events[$];
   watchdog_limit = longint'(MIXED_WATCHDOG);
+  if ($test$plusargs("mixed_short")) mixed_divisor = MIXED_SHORT_DIVISOR;
+  $display("tb_top_link: mixed test, %s run", mixed_divisor > 1 ? "short" : "long");
   mixed_layout();
   mixed_lines();
   set_all_skews(int'($urandom % (`TRO_DESKEW_MAX + 1)));
@@ -476,7 +492,7 @@ task automatic test_mixed();
   for (int i = 0; i < MIXED_EVENTS; i++) events.push_back(i);
   events.shuffle();
   mixed_pick_traffic();
-  mixed_run(MIXED_GAP_MIN + int'($urandom % MIXED_GAP_SPAN));
+  mixed_run(mixed_window(MIXED_GAP_MIN + int'($urandom % MIXED_GAP_SPAN)));
   foreach (events[i]) begin
     $display("tb_top_link: cycle %0d event %s, %s traffic", cycle, mixed_event_name(events[i]),
              mixed_bursty ? "bursty" : "uniform");
@@ -494,7 +510,7 @@ task automatic test_mixed();
     // New traffic and backpressure between events
     mixed_lines();
     mixed_pick_traffic();
-    mixed_run(MIXED_GAP_MIN + int'($urandom % MIXED_GAP_SPAN));
+    mixed_run(mixed_window(MIXED_GAP_MIN + int'($urandom % MIXED_GAP_SPAN)));
   end
 
   set_all_lines(0.0, 1000, 1000);
