@@ -168,7 +168,7 @@ CI has not been run as a whole since the top bench's Verilator build and the mix
 | Mixed seed 100 in Verilator, as `make test` runs it | 34,200 cycles in 154.8 s | 20,946 cycles in 103.3 s (short) |
 | Mixed seed 100 in the simulator | 32,086 cycles in 202 s (full length, `make regress`) | 19,646 cycles in 165 s (short, `make test`) |
 
-Short, as `make test` runs them, seeds 101 and 102 passed in the simulator in 159 s and 132 s (19,919 and 19,014 cycles), and seeds 100 to 103 passed in Verilator in 74 s to 106 s (18,551 to 21,464 cycles). Seeds 104 to 107 were not run short before this was written.
+Short, as `make test` runs them, seeds 101 and 102 passed in the simulator in 159 s and 132 s (19,919 and 19,014 cycles), and seeds 100 to 107 passed in Verilator in 74 s to 111 s (18,551 to 22,938 cycles). Seeds 103 to 107 were not run short in the simulator. A short run draws the details of its events differently from the long run of its seed, so its covergroup bins can differ. From their logs, the eight short Verilator runs began every event with both uniform and bursty traffic and took the path down in all four ways, so they reach every bin of `mixed_cg`; `make coverage` itself was not run.
 
 A build with files split four times finer (1,046 files) took 1,948 s, because each file costs about 0.8 s of compiler start-up, so the split was left at its default. On eight free cores the build needs about 7 minutes before and after the change: the verilation of about 4 minutes on one thread, then about 1,300 s of compile over eight jobs and the link. The 29.5 minutes of the last run are therefore the build's share of cores beside the other checks (about 1.5 cores), not a serial step.
 
