@@ -155,8 +155,12 @@ $(BUILD)/test/%/prepare: FORCE
 
 # Verilator test builds count line and branch coverage, so the runs leave the
 # data that make coverage merges
+# CI starts make at a low priority and gives these builds theirs back, because
+# the top bench's build needs every core it can get and every Verilator run
+# of the bench waits for it
+BUILD_PRIORITY ?=
 $(BUILD)/test/%/verilator/build: $(BUILD)/test/%/prepare
-	@VERILATOR_COVERAGE=1 scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- \
+	@VERILATOR_COVERAGE=1 $(BUILD_PRIORITY) scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- \
 	  scripts/run_bench build $* $(BUILD)/test/$*
 
 # A run waits for its bench's prepare step, and in Verilator for its build
