@@ -426,6 +426,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_hd_engine``
+     - whole
+     - 26,158, 31,304 (1,115)
+     - 0
+     - 3,825, 45%
+     - 320.4, 797.8
+     - 26.6, 9.1
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,490, 3,908 (81)
@@ -639,11 +649,11 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole
    * -
      - ``ram_1r1w_link`` (``tro_ram_1r1w``)
-     -
+     - 12,868
      - ``WIDTH=512 DEPTH=6 ADDR_W=3``, the two payload buffers
    * -
      - ``tro_flit_check``
-     -
+     - 3,698
      - the common cell
    * - Link transmit
      - ``tro_ltx_buffer``
@@ -651,11 +661,11 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, three in the parent
    * -
      - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
-     -
+     - 2,890 and 34,181
      - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``
    * -
      - ``crc32_state_trailer`` (``tro_crc32_state``)
-     -
+     - 168
      - ``DATA_W=32``
    * - Soft decoder
      - ``tro_sd_cross_check``
@@ -680,9 +690,11 @@ which the code block fixes, so it is not laid out.
 The logic of each parent outside its submodules (its glue) is not laid out
 apart from them, because the flow takes a unit flat from its RTL. A glue level
 alone would need its submodules as placed blocks with abstracts and timing
-models, which this flow does not build. The glue holds some 3,100 cells of the
-hard decoder and some 1,800 of a SISO unit (the difference between the unit
-and its submodules in synthesis). In link receive and link transmit it is
-most of the unit (the frame state, the window bookkeeping and the muxes in
-front of the buffers), so these two are also laid out whole, past the 40,000
-cells by 510 and 22,095 cells, which covers their glue.
+models, which this flow does not build. By the difference between the unit and
+its submodules in synthesis, the glue holds some 3,100 cells of the hard
+decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
+the soft decoder the submodules alone come to more cells than the unit,
+because synthesis merges the CRC and decoder logic across their borders. Link
+receive and link transmit are therefore also laid out whole, past the 40,000
+cells by 510 and 22,095 cells, which covers their glue. The hard decoder
+(102,818 cells) and the soft decoder (366,698) are not.
