@@ -157,7 +157,12 @@ missed hold by 13.4 ps, the same with the second repair after the clock tree,
 where it found nothing to do. The soft hold RAM and the hard decoder's
 escalation, whose hold data also run from a port to the macros, therefore
 repair hold once more after the flow's repair on the global routes, with no
-cap (``pnr/global_route_hold.tcl``), and route the changed nets.
+cap (``pnr/global_route_hold.tcl``), and route the changed nets. That repair
+met hold on the global routes, and the unit still missed by 14.2 ps on the
+extracted wires, because its few registers set the port clock's early
+latency, which came out at 64 ps there against 84 ps on the global routes. Both
+units therefore also aim hold 40 ps past zero, as the receive adapter does
+(see the results).
 
 Constraints and port budget
 ---------------------------
@@ -366,6 +371,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``ram_sp_hold``
+     - 2048x24
+     - 9, 11,550 (7,162)
+     - 8
+     - 13,391, 27%
+     - 721.0, 788.4
+     - 12.0, 2.3
+     - 0
+     - equivalent
+     - pass
    * - ``ram_1r1w_deskew``
      - 512x24
      - 2,078, 5,008 (1,171)
@@ -436,6 +451,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``hd_frame_out_2``
+     - SLOTS=2
+     - 32,264, 36,962 (857)
+     - 0
+     - 5,214, 44%
+     - 724.6, 995.8
+     - 28.6, 12.4
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,490, 3,908 (81)
@@ -445,6 +470,16 @@ clock for both corners, are replaced by these.
      - 42.2, 15.9
      - 0
      - equivalent
+     - pass
+   * - ``ram_1r1w_link``
+     - 512x6
+     - 12,868, 14,999 (641)
+     - 0
+     - 2,062, 44%
+     - 649.1, 962.1
+     - 42.8, 10.4
+     - 0
+     - equivalent, x of the RTL as any value
      - pass
    * - ``tro_ltx_buffer``
      - whole
@@ -466,6 +501,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``crc32_data_fixed``
+     - DATA_W=3168
+     - 34,181, 41,291 (0)
+     - 0
+     - 5,523, 46%
+     - -163.2, 270.1
+     - 289.1, 128.8
+     - 0
+     - equivalent
+     - fail
    * - ``crc32_state_trailer``
      - DATA_W=32
      - 168, 233 (0)
@@ -544,6 +589,11 @@ of which 3,837 are hold buffers and 18,595 are the buffers on its 18,596 port
 bits. Under one port clock it had 77,260 cells, most of them hold buffers, and
 needed the second hold repair. The deskew RAM went from 9,441 cells to 5,008.
 
+The soft hold RAM passes with the second repair on the global routes and
+hold aimed 40 ps past zero, with 7,162 hold buffers. Hold aimed 10 ps past
+zero, it missed by 13.4 ps with the flow's repair alone (3,496 hold buffers)
+and by 14.2 ps with the second repair (4,129).
+
 The receive adapter's paths from a register to an output meet hold on the
 estimated wires of repair and lose slack on the extracted wires of the final
 report, where the clock tree's spread, and with it the span of the port
@@ -553,6 +603,16 @@ clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 (48,422 cells, 18,811 hold buffers, against 65,712 cells under one port
 clock). A hold repair on the routed wires would need fewer buffers, and the
 flow has none.
+
+The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) fails
+setup by 163.2 ps at the slow corner. As a unit of its own its 3,168-input XOR
+cone runs from input ports to output ports, which the port budget gives 40%
+of the period, while in link transmit it runs from the header, control and
+link-state registers to a register of its own in a whole cycle. It is listed
+in ``dv/known_failures``. The payload RAM of link receive is proved with the
+RTL's x taken as any value, because at six words its RTL reads words 6 and 7
+of the 3-bit address as x, which link receive never asks for. With the x to
+be matched whatever it holds, the proof ended undecided.
 
 Units and sizes
 ---------------
@@ -695,6 +755,7 @@ its submodules in synthesis, the glue holds some 3,100 cells of the hard
 decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
 the soft decoder the submodules alone come to more cells than the unit,
 because synthesis merges the CRC and decoder logic across their borders. Link
-receive and link transmit are therefore also laid out whole, past the 40,000
-cells by 510 and 22,095 cells, which covers their glue. The hard decoder
-(102,818 cells) and the soft decoder (366,698) are not.
+receive is therefore also laid out whole, 510 cells past the 40,000, which
+covers its glue. Link transmit (62,095 cells) was to follow the same way and
+was not run this round for lack of time, and the hard decoder (102,818 cells)
+and the soft decoder (366,698) are not laid out whole.
