@@ -109,19 +109,45 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 
 ### Layout
 
-`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's and the flit store's rows are of their older RTL). Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. Each corner is timed in a timing mode of its own, so the port clock of the port delays follows that corner's clock tree; under the one port clock of earlier rounds, which spanned both corners, hold repair padded nearly every port path. The units below were laid out this round, each with `make build/pnr/UNIT.result` and `PNR_CORES=2`; `make pnr` runs every unit of `pnr/units.mk` and lists each with its result in `build/pnr/table.tsv`. A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL. The hard decoder, link receive, link transmit and the soft decoder take no size parameter and are laid out by their submodules, each at the parameters of its instance ("Units and sizes" in `doc/layout.rst`). Slack is in ps on the extracted wires; the cells after layout include the hold buffers (in brackets) and a buffer on every port.
 
-| Unit | Size | Cells | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| Clock gate | whole | 8 | 0 | 2, 5% | 190.6, 272.8 | 60.1, 41.3 | 0 | equivalent | pass |
-| Soft hold RAM | whole | 7,952 | 8 | 13,208, 27% | 751.9, 864.0 | 3.8, 19.5 | 0 | equivalent | pass |
-| Deskew RAM | whole | 9,441 | 8 | 3,223, 25% | 367.1, 858.4 | 13.5, 16.8 | 0 | equivalent | pass |
-| Escalation queue | whole | 77,260 | 8 | 20,497, 33% | 47.8, 291.3 | 41.4, 7.4 | 0 | equivalent | pass |
-| Receive adapter | whole | 65,712 | 32 | 16,466, 27% | 76.8, 318.4 | 22.6, 2.1 | 0 | equivalent | pass |
-| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 45,657 | 24 | 42,833, 42% | 137.9, 553.5 | 51.9, 12.0 | 0 | equivalent | pass |
-| Soft flit check | whole | 41,282 | 0 | 5,646, 47% | 45.8, 348.2 | 36.3, 11.2 | 0 | undecided | fail |
+| Unit | Size | Cells after synthesis | Cells after layout (hold buffers) | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Single-port RAM wrapper | whole | 7,401 | 7,858 (47) | 0 | 1,147, 42% | 641.3, 964.1 | 63.2, 21.6 | 0 | equivalent | pass |
+| RAM tile | whole | 1 | 637 (115) | 1 | 2,840, 26% | 957.1, 1000.0 | 54.5, 10.2 | 0 | equivalent | pass |
+| 1R1W RAM wrapper | whole | 7,473 | 8,040 (46) | 0 | 1,155, 42% | 645.4, 958.5 | 44.1, 21.5 | 0 | equivalent | pass |
+| Clock gate | whole | 3 | 8 (0) | 0 | 1, 2% | 199.1, 272.8 | 68.5, 41.3 | 0 | equivalent | pass |
+| FIFO | whole | 529 | 622 (7) | 0 | 82, 46% | 525.3, 620.1 | 42.9, 16.1 | 0 | equivalent | pass |
+| Round-robin arbiter | whole | 28 | 40 (1) | 0 | 4, 61% | 391.3, 556.1 | 37.2, 17.1 | 0 | equivalent | pass |
+| CRC-32 data term | whole | 48 | 83 (0) | 0 | 8, 64% | 326.8, 526.8 | 52.1, 14.8 | 0 | equivalent | pass |
+| CRC-32 state advance | whole | 58 | 122 (0) | 0 | 13, 67% | 308.6, 514.4 | 68.2, 22.8 | 0 | equivalent | pass |
+| CRC-32 step | whole | 56 | 128 (0) | 0 | 15, 67% | 287.5, 507.5 | 68.5, 23.3 | 0 | equivalent | pass |
+| Flit check | whole | 3,698 | 4,485 (149) | 0 | 642, 45% | 617.7, 950.9 | 27.6, 16.1 | 0 | equivalent | pass |
+| Soft hold RAM | `WIDTH=2048 DEPTH=24` | 9 | 11,550 (7,162) | 8 | 13,391, 27% | 721.0, 788.4 | 12.0, 2.3 | 0 | equivalent | pass |
+| Deskew RAM | `WIDTH=512 DEPTH=24` | 2,078 | 5,008 (1,171) | 8 | 2,757, 22% | 734.1, 972.9 | 10.9, 3.1 | 0 | equivalent | pass |
+| Receive adapter | whole | 20,515 | 48,422 (18,811) | 32 | 14,402, 24% | 241.3, 477.8 | 33.2, 0.6 | 0 | equivalent | pass |
+| Product-code encoder | whole | 10,497 | 12,503 (317) | 0 | 1,640, 45% | 539.2, 628.0 | 33.5, 9.4 | 0 | equivalent | pass |
+| Escalation queue | whole | 22,273 | 47,788 (3,837) | 8 | 17,570, 28% | 61.5, 381.0 | 26.5, 5.5 | 0 | equivalent | pass |
+| Register block | `PATHS=2 BUNDLES=1` | 10,913 | 12,245 (293) | 0 | 1,539, 44% | 371.3, 626.2 | 40.1, 10.8 | 0 | equivalent | pass |
+| Hard decoder: row stage | whole | 15,403 | 18,889 (1,010) | 0 | 2,284, 46% | 468.5, 882.1 | 36.9, 12.1 | 0 | equivalent | pass |
+| Hard decoder: engine | whole | 26,158 | 31,304 (1,115) | 0 | 3,825, 45% | 320.4, 797.8 | 26.6, 9.1 | 0 | equivalent | pass |
+| Hard decoder: pass buffer | `SLOTS=2` | 32,264 | 36,962 (857) | 0 | 5,214, 44% | 724.6, 995.8 | 28.6, 12.4 | 0 | equivalent | pass |
+| Link receive: window | whole | 3,490 | 3,908 (81) | 0 | 489, 44% | 650.1, 972.0 | 42.2, 15.9 | 0 | equivalent | pass |
+| Link receive: payload RAM | `WIDTH=512 DEPTH=6` | 12,868 | 14,999 (641) | 0 | 2,062, 44% | 649.1, 962.1 | 42.8, 10.4 | 0 | equivalent, x of the RTL as any value | pass |
+| Link transmit: frame buffer | whole | 9,546 | 16,630 (3,053) | 0 | 1,998, 35% | 898.3, 1083.9 | 42.3, 8.1 | 0 | equivalent | pass |
+| Link transmit: word CRC term | `DATA_W=512` | 2,890 | 3,469 (0) | 0 | 489, 46% | 92.4, 417.5 | 173.0, 74.4 | 0 | equivalent | pass |
+| Link transmit: fixed-field CRC term | `DATA_W=3168` | 34,181 | 41,291 (0) | 0 | 5,523, 46% | -163.2, 270.1 | 289.1, 128.8 | 0 | equivalent | fail |
+| Link transmit: trailer CRC advance | `DATA_W=32` | 168 | 233 (0) | 0 | 31, 49% | 245.8, 483.8 | 104.2, 40.3 | 0 | equivalent | pass |
+| Soft decoder: cross check | whole | 6,496 | 7,218 (0) | 0 | 934, 44% | 810.4, 1040.8 | 102.2, 48.0 | 0 | equivalent | pass |
+| Soft decoder: SISO soft input | whole | 5,111 | 6,070 (0) | 0 | 643, 45% | 5.8, 361.2 | 69.5, 23.7 | 0 | equivalent | pass |
+| Soft decoder: SISO least reliable | whole | 7,291 | 7,835 (33) | 0 | 1,024, 42% | 438.3, 866.1 | 53.9, 14.0 | 0 | equivalent | pass |
+| Soft decoder: SISO candidates | whole | 12,179 | 14,996 (1,285) | 0 | 1,846, 46% | 631.6, 961.1 | 9.5, 9.0 | 0 | equivalent | pass |
+| Soft decoder: SISO choice | whole | 11,837 | 13,153 (336) | 0 | 1,575, 43% | 549.1, 927.2 | 9.8, 9.8 | 0 | equivalent | pass |
+| Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
 
-The common cells other than the clock gate, the product-code encoder, the replay buffer, the multipath scheduler, the path manager and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder, 79.7 ps for the replay buffer, 43.1 ps for the multipath scheduler, 76.5 ps for the path manager and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since, nor since the replay buffer and the path manager changed. The switch scheduler at `PATHS=2 BUNDLES=1 SLOTS=64` routed clean with 287.8 ps of setup and 16.2 ps of hold slack, but its proof ended undecided. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
+The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues).
+
+Still to be laid out, by the same flow once their RTL changes land: the soft flit check (`tro_soft_rx`), the path manager, the switch scheduler (at `PATHS=2 BUNDLES=1 SLOTS=64`), the multipath scheduler, the replay buffer and the flit store (at its reduced size), each with `make build/pnr/UNIT.result` (two at a time at most, with `PNR_CORES=2`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
 
 ## Building and testing
 
@@ -183,4 +209,4 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof ties both inputs low, so only the checker in simulation covers the hold, and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The soft flit check and the switch scheduler (at its reduced size) route clean and meet timing, but their proofs against the RTL end undecided, so they fail `make pnr` and are listed in `dv/known_failures`. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither were the replay buffer, the path manager, the receive adapter and the flit store since their RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
+- Layout is partial. The soft flit check, the path manager, the switch and multipath schedulers, the replay buffer and the flit store wait for their RTL changes and were not laid out this round, so the switch scheduler's and the soft flit check's undecided proofs of the previous round stay listed in `dv/known_failures` until they are run again. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
