@@ -92,8 +92,9 @@ utilization where its macros would not fit the default core.
      - 40
      - The unit list gives a lower value where a macro would not fit the
        square core, where wide macros crowd it, or where the ports need a
-       longer edge (1 for the clock gate, 8 for the path manager, 20 or 25
-       for the RAM units, the receive adapter and the escalation queue)
+       longer edge (1 for the clock gate, 8 for the path manager, 12 for the
+       hard decoder's escalation, 20 or 25 for the RAM units, the receive
+       adapter, the escalation queue and link transmit's frame buffer)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
@@ -106,18 +107,20 @@ utilization where its macros would not fit the default core.
        fit their columns otherwise).
    * - ``MACRO_PLACEMENT_TCL``
      - flow default
-     - The RAM units and the receive adapter place their macros with
-       ``pnr/macro_columns.tcl``, see below
+     - The RAM units, the receive adapter and the hard decoder's escalation
+       place their macros with ``pnr/macro_columns.tcl``, see below
    * - ``PLACE_PINS_ARGS``
      - flow default
      - The units whose port bits outnumber the pin places of the default
-       core (the path manager with 14,195 and the escalation queue with
-       18,596) take a pin on every track and a core sized for the pins. The
-       units with macro columns keep their pins off the right edge.
+       core (the path manager with 14,195, the escalation queue with 18,596
+       and link transmit's frame buffer with 3,658) take a pin on every track
+       and a core sized for the pins. The units with macro columns keep their
+       pins off the right edge.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
-       receive adapter aims hold 40 ps past zero, see the results.
+       receive adapter, the soft hold RAM and the hard decoder's escalation
+       aim hold 40 ps past zero, see the results.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
