@@ -201,8 +201,9 @@ The hook after the floorplan aligns the port clock in each mode, so each
 corner's port clock follows that corner's tree alone. The routed escalation
 queue now has a port clock of 162.8 ps to 203.0 ps at the fast corner and
 282.1 ps to 344.8 ps at the slow one (``unit_figures.txt`` of ``make
-build/pnr/tro_esc_queue.result``). Each corner's own figures are given in the
-results below.
+build/pnr/tro_esc_queue.result``). The model takes it that the block's clock
+tree reaches two neighbouring units within the spread of one unit's own tree
+at each corner, which the top level has to keep and which no run here checks.
 
 Paths from an input straight to an output no longer have a minimum delay of
 their own. The 113.8 ps (5% of the period and the hold uncertainty) stood in
