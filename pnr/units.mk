@@ -36,8 +36,10 @@ PNR_TOP_hd_frame_out_2 := tro_hd_frame_out
 PNR_PARAMS_hd_frame_out_2 := SLOTS=2 SLOT_W=2
 
 # Link receive: the flit check is the common cell, and the two payload
-# buffers are 1R1W RAMs of six 512-bit words
-PNR_LINK_RX_UNITS := tro_lrx_window ram_1r1w_link
+# buffers are 1R1W RAMs of six 512-bit words. Link receive is laid out whole
+# as well, 510 cells past the 40,000, because its own logic outside these
+# submodules cannot be laid out apart from them.
+PNR_LINK_RX_UNITS := tro_lrx_window ram_1r1w_link tro_link_rx
 PNR_TOP_ram_1r1w_link := tro_ram_1r1w
 PNR_LIST_ram_1r1w_link := rtl/common.f
 PNR_PARAMS_ram_1r1w_link := WIDTH=512 DEPTH=6 ADDR_W=3
@@ -74,10 +76,9 @@ PNR_LIST_tro_lrx_window := rtl/common.f rtl/link.f
 PNR_LIST_tro_ltx_buffer := rtl/common.f rtl/link.f
 
 # Units that are not laid out, with the reason
-PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_rx tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
+PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
 PNR_REASON_tro_hard_decoder := 102,818 cells and no size parameter: laid out by its submodules
-PNR_REASON_tro_link_rx := 40,510 cells and no size parameter: laid out by its submodules
-PNR_REASON_tro_link_tx := 62,095 cells and no size parameter: laid out by its submodules
+PNR_REASON_tro_link_tx := 62,095 cells and no size parameter: laid out by its submodules, not yet whole
 PNR_REASON_tro_soft_decoder := 366,698 cells and no size parameter: laid out by its submodules
 PNR_REASON_tro_sd_siso := 52,896 cells and no size parameter: laid out by its stages
 PNR_REASON_tro_sd_array := 155,834 cells of flops holding one 64x64 code block, with no submodule and no size parameter
