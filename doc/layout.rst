@@ -465,6 +465,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_hd_escalation``
+     - whole
+     - 14,838, 35,484 (12,523)
+     - 16
+     - 28,897, 13%
+     - 298.0, 501.5
+     - 90.4, 9.9
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,490, 3,908 (81)
@@ -618,17 +628,18 @@ RTL's x taken as any value, because at six words its RTL reads words 6 and 7
 of the 3-bit address as x, which link receive never asks for. With the x to
 be matched whatever it holds, the proof ended undecided.
 
-Two runs had not ended when this round closed, and both are listed in
+One run had not ended when this round closed, and it is listed in
 ``dv/known_failures``. Link receive laid out whole (40,565 cells after
 synthesis, 47,232 after layout with 1,671 hold buffers) routed with no DRC
 violation, 293.3 ps and 526.5 ps of setup slack and 44.6 ps and 8.7 ps of hold
 slack at the slow and fast corners, but its proofs from power-up and from the
 reset ended undecided after 1,200 s each, and the two-step proof through the
-synthesized netlist was still running. The hard decoder's escalation
-overflowed global routing at 25% utilization (171,376 tracks short at the 12th
-of 30 extra iterations, where the run was stopped). At 12% it finished global
-routing, its hold repairs and the second repair on the global routes, and was
-in detailed routing with 25 violations left.
+synthesized netlist was still running.
+
+The hard decoder's escalation overflowed global routing at 25% utilization
+(171,376 tracks short at the 12th of 30 extra iterations, where the run was
+stopped). At 12% it passes, with hold aimed 40 ps past zero and the second
+repair on the global routes.
 
 Units and sizes
 ---------------
