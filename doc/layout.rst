@@ -92,8 +92,9 @@ utilization where its macros would not fit the default core.
      - 40
      - The unit list gives a lower value where a macro would not fit the
        square core, where wide macros crowd it, or where the ports need a
-       longer edge (1 for the clock gate, 8 for the path manager, 20 or 25
-       for the RAM units, the receive adapter and the escalation queue)
+       longer edge (1 for the clock gate, 8 for the path manager, 12 for the
+       hard decoder's escalation, 20 or 25 for the RAM units, the receive
+       adapter, the escalation queue and link transmit's frame buffer)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
@@ -106,18 +107,20 @@ utilization where its macros would not fit the default core.
        fit their columns otherwise).
    * - ``MACRO_PLACEMENT_TCL``
      - flow default
-     - The RAM units and the receive adapter place their macros with
-       ``pnr/macro_columns.tcl``, see below
+     - The RAM units, the receive adapter and the hard decoder's escalation
+       place their macros with ``pnr/macro_columns.tcl``, see below
    * - ``PLACE_PINS_ARGS``
      - flow default
      - The units whose port bits outnumber the pin places of the default
-       core (the path manager with 14,195 and the escalation queue with
-       18,596) take a pin on every track and a core sized for the pins. The
-       units with macro columns keep their pins off the right edge.
+       core (the path manager with 14,195, the escalation queue with 18,596
+       and link transmit's frame buffer with 3,658) take a pin on every track
+       and a core sized for the pins. The units with macro columns keep their
+       pins off the right edge.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
-       receive adapter aims hold 40 ps past zero, see the results.
+       receive adapter, the soft hold RAM and the hard decoder's escalation
+       aim hold 40 ps past zero, see the results.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
@@ -157,7 +160,12 @@ missed hold by 13.4 ps, the same with the second repair after the clock tree,
 where it found nothing to do. The soft hold RAM and the hard decoder's
 escalation, whose hold data also run from a port to the macros, therefore
 repair hold once more after the flow's repair on the global routes, with no
-cap (``pnr/global_route_hold.tcl``), and route the changed nets.
+cap (``pnr/global_route_hold.tcl``), and route the changed nets. That repair
+met hold on the global routes, and the unit still missed by 14.2 ps on the
+extracted wires, because its few registers set the port clock's early
+latency, which came out at 64 ps there against 84 ps on the global routes. Both
+units therefore also aim hold 40 ps past zero, as the receive adapter does
+(see the results).
 
 Constraints and port budget
 ---------------------------
@@ -193,8 +201,9 @@ The hook after the floorplan aligns the port clock in each mode, so each
 corner's port clock follows that corner's tree alone. The routed escalation
 queue now has a port clock of 162.8 ps to 203.0 ps at the fast corner and
 282.1 ps to 344.8 ps at the slow one (``unit_figures.txt`` of ``make
-build/pnr/tro_esc_queue.result``). Each corner's own figures are given in the
-results below.
+build/pnr/tro_esc_queue.result``). The model takes it that the block's clock
+tree reaches two neighbouring units within the spread of one unit's own tree
+at each corner, which the top level has to keep and which no run here checks.
 
 Paths from an input straight to an output no longer have a minimum delay of
 their own. The 113.8 ps (5% of the period and the hold uncertainty) stood in
@@ -366,6 +375,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``ram_sp_hold``
+     - 2048x24
+     - 9, 11,550 (7,162)
+     - 8
+     - 13,391, 27%
+     - 721.0, 788.4
+     - 12.0, 2.3
+     - 0
+     - equivalent
+     - pass
    * - ``ram_1r1w_deskew``
      - 512x24
      - 2,078, 5,008 (1,171)
@@ -426,6 +445,36 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_hd_engine``
+     - whole
+     - 26,158, 31,304 (1,115)
+     - 0
+     - 3,825, 45%
+     - 320.4, 797.8
+     - 26.6, 9.1
+     - 0
+     - equivalent
+     - pass
+   * - ``hd_frame_out_2``
+     - SLOTS=2
+     - 32,264, 36,962 (857)
+     - 0
+     - 5,214, 44%
+     - 724.6, 995.8
+     - 28.6, 12.4
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_hd_escalation``
+     - whole
+     - 14,838, 35,484 (12,523)
+     - 16
+     - 28,897, 13%
+     - 298.0, 501.5
+     - 90.4, 9.9
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,490, 3,908 (81)
@@ -435,6 +484,16 @@ clock for both corners, are replaced by these.
      - 42.2, 15.9
      - 0
      - equivalent
+     - pass
+   * - ``ram_1r1w_link``
+     - 512x6
+     - 12,868, 14,999 (641)
+     - 0
+     - 2,062, 44%
+     - 649.1, 962.1
+     - 42.8, 10.4
+     - 0
+     - equivalent, x of the RTL as any value
      - pass
    * - ``tro_ltx_buffer``
      - whole
@@ -456,6 +515,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``crc32_data_fixed``
+     - DATA_W=3168
+     - 34,181, 41,291 (0)
+     - 0
+     - 5,523, 46%
+     - -163.2, 270.1
+     - 289.1, 128.8
+     - 0
+     - equivalent
+     - fail
    * - ``crc32_state_trailer``
      - DATA_W=32
      - 168, 233 (0)
@@ -534,6 +603,11 @@ of which 3,837 are hold buffers and 18,595 are the buffers on its 18,596 port
 bits. Under one port clock it had 77,260 cells, most of them hold buffers, and
 needed the second hold repair. The deskew RAM went from 9,441 cells to 5,008.
 
+The soft hold RAM passes with the second repair on the global routes and
+hold aimed 40 ps past zero, with 7,162 hold buffers. Hold aimed 10 ps past
+zero, it missed by 13.4 ps with the flow's repair alone (3,496 hold buffers)
+and by 14.2 ps with the second repair (4,129).
+
 The receive adapter's paths from a register to an output meet hold on the
 estimated wires of repair and lose slack on the extracted wires of the final
 report, where the clock tree's spread, and with it the span of the port
@@ -543,6 +617,29 @@ clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 (48,422 cells, 18,811 hold buffers, against 65,712 cells under one port
 clock). A hold repair on the routed wires would need fewer buffers, and the
 flow has none.
+
+The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) fails
+setup by 163.2 ps at the slow corner. As a unit of its own its 3,168-input XOR
+cone runs from input ports to output ports, which the port budget gives 40%
+of the period, while in link transmit it runs from the header, control and
+link-state registers to a register of its own in a whole cycle. It is listed
+in ``dv/known_failures``. The payload RAM of link receive is proved with the
+RTL's x taken as any value, because at six words its RTL reads words 6 and 7
+of the 3-bit address as x, which link receive never asks for. With the x to
+be matched whatever it holds, the proof ended undecided.
+
+One run had not ended when this round closed, and it is listed in
+``dv/known_failures``. Link receive laid out whole (40,565 cells after
+synthesis, 47,232 after layout with 1,671 hold buffers) routed with no DRC
+violation, 293.3 ps and 526.5 ps of setup slack and 44.6 ps and 8.7 ps of hold
+slack at the slow and fast corners, but its proofs from power-up and from the
+reset ended undecided after 1,200 s each, and the two-step proof through the
+synthesized netlist was still running.
+
+The hard decoder's escalation overflowed global routing at 25% utilization
+(171,376 tracks short at the 12th of 30 extra iterations, where the run was
+stopped). At 12% it passes, with hold aimed 40 ps past zero and the second
+repair on the global routes.
 
 Units and sizes
 ---------------
@@ -639,11 +736,11 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole
    * -
      - ``ram_1r1w_link`` (``tro_ram_1r1w``)
-     -
+     - 12,868
      - ``WIDTH=512 DEPTH=6 ADDR_W=3``, the two payload buffers
    * -
      - ``tro_flit_check``
-     -
+     - 3,698
      - the common cell
    * - Link transmit
      - ``tro_ltx_buffer``
@@ -651,11 +748,11 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, three in the parent
    * -
      - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
-     -
+     - 2,890 and 34,181
      - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``
    * -
      - ``crc32_state_trailer`` (``tro_crc32_state``)
-     -
+     - 168
      - ``DATA_W=32``
    * - Soft decoder
      - ``tro_sd_cross_check``
@@ -680,9 +777,12 @@ which the code block fixes, so it is not laid out.
 The logic of each parent outside its submodules (its glue) is not laid out
 apart from them, because the flow takes a unit flat from its RTL. A glue level
 alone would need its submodules as placed blocks with abstracts and timing
-models, which this flow does not build. The glue holds some 3,100 cells of the
-hard decoder and some 1,800 of a SISO unit (the difference between the unit
-and its submodules in synthesis). In link receive and link transmit it is
-most of the unit (the frame state, the window bookkeeping and the muxes in
-front of the buffers), so these two are also laid out whole, past the 40,000
-cells by 510 and 22,095 cells, which covers their glue.
+models, which this flow does not build. By the difference between the unit and
+its submodules in synthesis, the glue holds some 3,100 cells of the hard
+decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
+the soft decoder the submodules alone come to more cells than the unit,
+because synthesis merges the CRC and decoder logic across their borders. Link
+receive is therefore also laid out whole, 510 cells past the 40,000, which
+covers its glue. Link transmit (62,095 cells) was to follow the same way and
+was not run this round for lack of time, and the hard decoder (102,818 cells)
+and the soft decoder (366,698) are not laid out whole.
