@@ -75,13 +75,13 @@ sections after it fix what each group carries and when.
    * - ``tro_soft_rx``
      - The decoders' output through its own flit check into the flit store's ninth writer port, and a result event for the path that sent the block.
    * - ``tro_flit_store``
-     - Nine writer ports with commit, eight reader ports, in-order release to the switch, cumulative credits per bundle and VC.
+     - Nine writer ports with commit, eight reader ports, in-order release to the switch, cumulative credits per bundle and VC with the pulse that zeroes them.
    * - ``tro_switch_sched``
      - Releases from the flit store, downstream credits, freed replay entries, output room, one grant per cycle.
    * - ``tro_multipath_sched``
      - Grants from the switch and replay requests in, descriptors and replays per path out, wake requests, and per path its state, health figure and bundle position for the replay choice.
    * - ``tro_path_manager``
-     - Configuration, PHY power handshake, health and drain inputs, the ACK records of every link receive, path states and weights, restart and epoch control, link-state content, bundle initialization.
+     - Configuration, PHY power handshake, health and drain inputs, the ACK records of every link receive, path states and weights, restart and epoch control, link-state content, bundle initialization and the store's credit zeroing.
    * - ``tro_csr``
      - APB slave, configuration out, status and counter events in, ``irq``. Its modules are described in `Register block`_.
 
@@ -137,7 +137,7 @@ Path manager modules
    * - ``tro_pm_restart``
      - One per path. The PHY power handshake with its rise and fall timeouts, the restart exchange while WAKING (accept, mismatch, an answer seen with the record of the new epoch, a second request after the partner restarted, finish), the transmit and receive epochs, ``tx_enable``, ``rx_enable`` and the receive silence timer. It takes the path's next state back from the state machine.
    * - ``tro_pm_bundle``
-     - The bundle initialization exchange (requesting, answering and the 1,024-cycle guard), the bundle timeout with its ``bundle_flush`` and ``bundle_init`` pulses, ``bundle_running``, the wake of every parked path when a bundle loses its last usable path, and the usable and parked positions per bundle.
+     - The bundle initialization exchange (requesting, answering, the hold of ``INIT_ACK`` until the store has zeroed the credits, and the 1,024-cycle guard), the bundle timeout with its ``bundle_flush`` and ``bundle_init`` pulses, ``bundle_running``, the wake of every parked path when a bundle loses its last usable path, and the usable and parked positions per bundle.
    * - ``tro_pm_link_state``
      - The own link-state word per bundle with its 8-bit change counter and 16-cycle hold, and the partner view from received words, with credit qualification.
    * - ``tro_pm_health``
@@ -210,6 +210,8 @@ Flit store
 ~~~~~~~~~~
 
 ``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule, and so may the store's release during its hold (below). ``bundle_usable`` of b is high when b has an enabled path.
+
+The store zeroes the credits of input b at the table's pulse for b's initialization, not at ``bundle_init`` itself. The pulse comes at least one cycle after the input, and later while pulses of other bundles go first. ``credit_cleared`` of b is high in the cycle of that pulse, and ``credit_count`` shows b's zeroed counts from the next cycle. Link transmit builds a control flit from ``ctl_info`` and the counts of one cycle, and the partner loads its credit maximum G from the flit with ``INIT_ACK``. The path manager therefore sets ``INIT_ACK`` for b's paths only from the third cycle after the first ``credit_cleared`` of b that follows b's last ``bundle_init``, and clears it in the second cycle after answering ends. A ``credit_cleared`` in the cycle of ``bundle_init``, or of the ``bundle_flush`` before it, belongs to an earlier initialization and is ignored. At a timeout ``INIT_ACK`` is already low in the ``bundle_flush`` cycle and stays low until the zeroing that follows. For example, with ``bundle_init`` of bundle 0 in cycle 100 and no other pulse pending, ``credit_cleared`` comes in cycle 101 or 102, the counts read zero from 102 or 103, and control flits carry ``INIT_ACK`` from 104 or 105. The top's checker asserts that ``INIT_ACK`` reaches link transmit only with counts taken after the zeroing.
 
 ``taken_valid`` pulses with ``taken_slot`` in the cycle a link transmit takes a new flit from the multipath scheduler, and the store marks the slot taken in its table one cycle later. A pulse for output b discards only the released slots of b that are not taken. A taken slot is freed by its read, because the link transmit reads every new flit it has taken. The multipath scheduler hands out nothing for b in the cycle of b's pulse input, so every take for b is marked before the table's pulse, which comes at least one cycle after the input. The store also holds its release to the switch from the input cycle to the table's pulse. The switch drops its queues in the input cycle, so a release in between would leave a slot queued that the table then frees.
 
