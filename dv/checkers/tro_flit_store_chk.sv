@@ -34,6 +34,8 @@ module tro_flit_store_chk #(
     input logic [       17:0] m_rel,
     input logic [BUNDLES-1:0] bundle_init,
     input logic [BUNDLES-1:0] bundle_flush,
+    input logic [BUNDLES*2*10-1:0] credit_count,
+    input logic [BUNDLES-1:0] credit_cleared,
 
     // Internal state
     input logic [SLOTS*3-1:0] slot_state,
@@ -394,6 +396,33 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n |->
       credit_init_reg == (release_init ? BUNDLES'(1) << release_init_bundle : '0))
   else $error("tro_flit_store: credit unit's initialization differs from the pulse");
+
+  // A zeroing shows on the credit port in the next cycle, and only after an
+  // initialization input of its bundle
+  logic [BUNDLES-1:0] init_open;
+
+  always_ff @(posedge clk) begin
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      if (!rst_n || credit_cleared[bundle]) begin
+        init_open[bundle] <= 1'b0;
+      end
+      if (rst_n && bundle_init[bundle]) begin
+        init_open[bundle] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar bundle = 0; bundle < BUNDLES; bundle++) begin : g_credit_cleared
+    a_credit_cleared_zero :
+    assert property (@(posedge clk) rst_n && credit_cleared[bundle] |=>
+        credit_count[bundle*20+:20] == '0)
+    else $error("tro_flit_store: bundle %0d credits %0d and %0d after their zeroing", bundle,
+                $sampled(credit_count[bundle*20+:10]), $sampled(credit_count[bundle*20+10+:10]));
+
+    a_credit_cleared_after_init :
+    assert property (@(posedge clk) rst_n && credit_cleared[bundle] |-> init_open[bundle])
+    else $error("tro_flit_store: bundle %0d credits zeroed with no initialization", bundle);
+  end
 
   // The commit's one-hot window entry matches its BSN
   a_commit_hot :
@@ -909,6 +938,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .m_rel              (m_rel),
     .bundle_init        (bundle_init),
     .bundle_flush       (bundle_flush),
+    .credit_count       (credit_count),
+    .credit_cleared     (credit_cleared),
     .slot_state         (slot_state),
     .table_state        (state_reg),
     .release_offer      (release_offer),

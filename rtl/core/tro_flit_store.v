@@ -56,6 +56,9 @@ module tro_flit_store #(
     // Cumulative credits granted per input bundle and VC
     output wire [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count,
 
+    // Credits of a bundle zeroed after its initialization
+    output wire [BUNDLES-1:0] credit_cleared,
+
     // Counter events per bundle, each a count in the cycle
     output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_duplicate,
     output wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_over_credit,
@@ -691,5 +694,8 @@ module tro_flit_store #(
       .orphan_count(orphan_count),
       .credit_count(credit_count)
   );
+
+  // The credits of a bundle read zero in the cycle after its pulse
+  assign credit_cleared = credit_init_reg;
 
 endmodule
