@@ -74,6 +74,9 @@ module tro_path_manager #(
     input wire [  PATHS-1:0] entries_free,
     input wire [PATHS*3-1:0] pending_count,
 
+    // Credits zeroed in the flit store after an initialization
+    input wire [BUNDLES-1:0] credit_cleared,
+
     // Load and wake requests
     input wire                                  grant_valid,
     input wire [          `TRO_BUNDLE_ID_W-1:0] grant_bundle,
@@ -158,6 +161,7 @@ module tro_path_manager #(
   wire [BUNDLES-1:0] bundle_waking;
   wire [BUNDLES-1:0] requesting;
   wire [BUNDLES-1:0] answering;
+  wire [BUNDLES-1:0] answer_ready;
 
   // Per-path results shared with the bundle logic
   wire [PATHS-1:0] in_down;
@@ -659,7 +663,7 @@ module tro_path_manager #(
           info_bundle_reg <= cfg_bundle;
           info_position_reg <= cfg_position;
           init_req_reg <= requesting[cfg_bundle];
-          init_ack_reg <= answering[cfg_bundle];
+          init_ack_reg <= answer_ready[cfg_bundle];
           ev_down_reg <= next_down && !down;
         end
       end
@@ -734,10 +738,12 @@ module tro_path_manager #(
       .word_init              (word_init),
       .ctl_valid              (ctl_valid),
       .ctl_init_ack           (ctl_init_ack),
+      .credit_cleared         (credit_cleared),
       .wake_all               (wake_all),
       .bundle_waking          (bundle_waking),
       .requesting             (requesting),
       .answering              (answering),
+      .answer_ready           (answer_ready),
       .bundle_running         (bundle_running),
       .bundle_usable          (bundle_usable),
       .bundle_init            (bundle_init),

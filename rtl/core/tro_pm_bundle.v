@@ -3,8 +3,9 @@
 // Bundle initialization exchange, bundle timeout and wake of every bundle.
 // A bundle requests from reset and after a timeout until an INIT_ACK arrives,
 // and answers a partner's INIT outside the guard when none of its blocks is
-// pending. The timer runs only while the bundle has no usable or waking path,
-// and a bundle that loses its last usable path wakes its parked ones.
+// pending, with INIT_ACK once the flit store has zeroed its credits. The
+// timer runs only while the bundle has no usable or waking path, and a bundle
+// that loses its last usable path wakes its parked ones.
 module tro_pm_bundle #(
     parameter PATHS   = `TRO_PATHS,
     parameter BUNDLES = `TRO_BUNDLES
@@ -31,11 +32,15 @@ module tro_pm_bundle #(
     input wire [PATHS-1:0] ctl_valid,
     input wire [PATHS-1:0] ctl_init_ack,
 
+    // Credits of the bundle zeroed in the flit store
+    input wire [BUNDLES-1:0] credit_cleared,
+
     // Bundle state
     output wire [               BUNDLES-1:0] wake_all,
     output wire [               BUNDLES-1:0] bundle_waking,
     output wire [               BUNDLES-1:0] requesting,
     output wire [               BUNDLES-1:0] answering,
+    output wire [               BUNDLES-1:0] answer_ready,
     output wire [               BUNDLES-1:0] bundle_running,
     output wire [               BUNDLES-1:0] bundle_usable,
     output wire [               BUNDLES-1:0] bundle_init,
@@ -78,6 +83,8 @@ module tro_pm_bundle #(
       reg init_reg;
       reg flush_reg;
       reg enabled_reg;
+      reg credit_fresh_reg;
+      reg answer_ready_reg;
 
       wire guarded = guard_reg != {GUARD_W{1'b0}};
       wire initialize = init_seen && !answering_reg && !guarded && !any_pending;
@@ -96,6 +103,8 @@ module tro_pm_bundle #(
           init_reg <= 1'b0;
           flush_reg <= 1'b0;
           enabled_reg <= 1'b0;
+          credit_fresh_reg <= 1'b1;
+          answer_ready_reg <= 1'b0;
         end else begin
           if (timeout) begin
             requesting_reg <= 1'b1;
@@ -135,6 +144,19 @@ module tro_pm_bundle #(
           init_reg <= initialize || flush_reg;
           flush_reg <= timeout;
           enabled_reg <= any_enabled;
+
+          // INIT_ACK waits for the store to zero the credits, because the
+          // partner loads its credit maximum from the flit that carries it.
+          // A zeroing up to the cycle of bundle_init belongs to an earlier
+          // initialization and is ignored. The ready flag is registered for
+          // timing, and a timeout also gates it directly, so INIT_ACK is low
+          // from the flush cycle on, ahead of the zeroing that follows.
+          if (initialize || timeout) begin
+            credit_fresh_reg <= 1'b0;
+          end else if (credit_cleared[gb] && !init_reg && !flush_reg) begin
+            credit_fresh_reg <= 1'b1;
+          end
+          answer_ready_reg <= answering_reg && credit_fresh_reg && !timeout;
         end
       end
 
@@ -144,6 +166,7 @@ module tro_pm_bundle #(
 
       assign requesting[gb] = requesting_reg;
       assign answering[gb] = answering_reg;
+      assign answer_ready[gb] = answer_ready_reg && !timeout;
 
       // The flit that ends answering is kept as data, so running shows
       // in the cycle link receive offers it, ahead of the registers
