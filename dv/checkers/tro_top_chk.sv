@@ -1,9 +1,10 @@
 `include "tro_defs.vh"
 
 // Top checks: a gated slice or soft decoder leaves nothing pending for the
-// ungated logic
+// ungated logic, and INIT_ACK goes out only with zeroed credits
 module tro_top_chk #(
     parameter PATHS         = `TRO_PATHS,
+    parameter BUNDLES       = `TRO_BUNDLES,
     parameter SOFT_DECODERS = `TRO_SOFT_DECODERS
 ) (
     input logic clk,
@@ -51,7 +52,16 @@ module tro_top_chk #(
     input logic [PATHS-1:0] stat_replay,
 
     // Soft decoder output
-    input logic [SOFT_DECODERS-1:0] out_valid
+    input logic [SOFT_DECODERS-1:0] out_valid,
+
+    // Initialization and the control content that link transmit sends
+    input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
+    input logic [PATHS-1:0] tx_enable,
+    input logic [BUNDLES-1:0] bundle_init,
+    input logic [BUNDLES-1:0] bundle_flush,
+    input logic [BUNDLES-1:0] credit_cleared,
+    input logic [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count_tx,
+    input logic [PATHS*`TRO_SLOT_W-1:0] ctl_info_tx
 );
 
   // A gated slice holds the values of its last clock edge, so whatever it
@@ -109,6 +119,52 @@ module tro_top_chk #(
     end
   endgenerate
 
+  // Link transmit builds a control flit from ctl_info_tx and the credit
+  // counts of the same cycle, and the partner loads its credit maximum from
+  // the flit with INIT_ACK. So INIT_ACK may show only once the counts of the
+  // bundle's last initialization have been zeroed, from the cycle after the
+  // store's zeroing pulse, and never in the cycle of a timeout's flush or of
+  // bundle_init, whose zeroing is still to come. A pulse in the cycle of
+  // bundle_init belongs to an earlier initialization.
+  logic [BUNDLES-1:0] credit_fresh;
+  logic [PATHS-1:0] init_ack_offered;
+
+  always_ff @(posedge clk) begin
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      if (!rst_n) begin
+        credit_fresh[bundle] <= 1'b1;
+      end else if (bundle_init[bundle]) begin
+        credit_fresh[bundle] <= 1'b0;
+      end else if (credit_cleared[bundle]) begin
+        credit_fresh[bundle] <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (gp = 0; gp < PATHS; gp++) begin : init_ack_check
+      wire [`TRO_BUNDLE_ID_W-1:0] bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      wire [`TRO_SLOT_W-1:0] info = ctl_info_tx[gp*`TRO_SLOT_W+:`TRO_SLOT_W];
+      wire [`TRO_VCS*`TRO_CREDIT_W-1:0] counts =
+          credit_count_tx[bundle*`TRO_VCS*`TRO_CREDIT_W+:`TRO_VCS*`TRO_CREDIT_W];
+
+      assign init_ack_offered[gp] = info[`TRO_CTL_INIT_ACK];
+
+      a_init_ack_fresh_credits :
+      assert property (@(posedge clk) rst_n && tx_enable[gp] && info[`TRO_CTL_INIT_ACK] |->
+          credit_fresh[bundle] && !bundle_init[bundle] && !bundle_flush[bundle])
+      else
+        $error(
+            "tro_top: path %0d offers INIT_ACK with credits %0d and %0d of bundle %0d before zeroing",
+            gp, $sampled(counts[`TRO_CREDIT_W-1:0]),
+            $sampled(counts[`TRO_CREDIT_W+:`TRO_CREDIT_W]), bundle);
+    end
+  endgenerate
+
+  // Cover: INIT_ACK offered on a path
+  c_init_ack_offered :
+  cover property (@(posedge clk) rst_n && (tx_enable & init_ack_offered) != '0);
+
   // Cover: a slice clock stops
   c_slice_gated :
   cover property (@(posedge clk) rst_n && slice_clock_enable != '1);
@@ -117,6 +173,7 @@ endmodule
 
 bind tro_top tro_top_chk #(
     .PATHS        (PATHS),
+    .BUNDLES      (BUNDLES),
     .SOFT_DECODERS(SOFT_DECODERS)
 ) u_tro_top_chk (
     .clk               (clk),
@@ -158,5 +215,12 @@ bind tro_top tro_top_chk #(
     .stat_flit_tx      (stat_flit_tx),
     .stat_timeout      (stat_timeout),
     .stat_replay       (stat_replay),
-    .out_valid         (out_valid)
+    .out_valid         (out_valid),
+    .cfg_path_bundle   (cfg_path_bundle),
+    .tx_enable         (tx_enable),
+    .bundle_init       (bundle_init),
+    .bundle_flush      (bundle_flush),
+    .credit_cleared    (credit_cleared),
+    .credit_count_tx   (credit_count_tx),
+    .ctl_info_tx       (ctl_info_tx)
 );

@@ -207,6 +207,7 @@ module tro_top #(
   wire rel_ready;
   wire [`TRO_RELEASE_W-1:0] rel;
   wire [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count_tx;
+  wire [BUNDLES-1:0] credit_cleared;
   wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_duplicate;
   wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_over_credit;
   wire [BUNDLES*`TRO_EVENT_AMOUNT_W-1:0] ev_unrouted;
@@ -649,6 +650,7 @@ module tro_top #(
       .m_rel_ready       (rel_ready),
       .m_rel             (rel),
       .credit_count      (credit_count_tx),
+      .credit_cleared    (credit_cleared),
       .ev_duplicate      (ev_duplicate),
       .ev_over_credit    (ev_over_credit),
       .ev_unrouted       (ev_unrouted),
@@ -768,6 +770,7 @@ module tro_top #(
       .window_empty           (window_empty),
       .entries_free           (entries_free),
       .pending_count          (pending_count),
+      .credit_cleared         (credit_cleared),
       .grant_valid            (grant_valid && grant_ready),
       .grant_bundle           (grant_desc[`TRO_DESC_BUNDLE]),
       .backlog                (backlog),
