@@ -579,8 +579,17 @@ Later findings
      - Credit loop broken after an initialization. The partner may send up
        to about 190 flits per VC that no credit covers, which the store can
        only take from its shared slots.
-     - In the RTL, set ``INIT_ACK`` in a control flit only once the zeroed
-       counts reach link transmit, or build the flit's counts and
-       ``INIT_ACK`` from the same cycle. Not applied on this branch.
+     - The flit store zeroes a bundle's credits at its table's pulse, one
+       or more cycles after ``bundle_init``, and now reports that cycle
+       (``credit_cleared``). The path manager sets ``INIT_ACK`` only from
+       the third cycle after the first such pulse that follows the bundle's
+       last ``bundle_init``, and drops it from a timeout's flush until the
+       zeroing that follows, so link transmit, which builds a control flit
+       from the control info and the counts of one cycle, sends
+       ``INIT_ACK`` only with counts granted after the initialization (unit
+       interfaces, Flit store).
      - ``top_link`` seed 81 in the simulator, through the partner model's
-       credit check (listed in ``dv/known_failures``)
+       credit check, and on every top seed the top checker's assertion that
+       ``INIT_ACK`` reaches link transmit only after the zeroing. The
+       store's checker asserts the zeroed counts after each pulse, in the
+       ``flit_store`` bench as well.

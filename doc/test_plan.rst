@@ -588,9 +588,15 @@ before any request could have been accepted, or with the epoch of the
 exchange before the park. A control flit that names another bundle or
 position than the path it arrives on is skipped, because the mismatch tests
 wire such paths on purpose. Either check fails the run as a protocol error
-of the partner. The credit check fails seed 81, where the block's first
-``INIT_ACK`` after the partner's initialization carries its old counts
-(listed in ``dv/known_failures``).
+of the partner. The credit check found that the block's first
+``INIT_ACK`` after the partner's initialization could carry its old counts
+(seed 81, design review LF-14). The top checker now asserts on every seed
+that a path's control content shows ``INIT_ACK`` only from the cycle after
+the store has zeroed the credits of the bundle's last initialization, and
+never in the cycle of a ``bundle_flush`` or ``bundle_init`` of the bundle.
+With the old timing applied to a copy of the RTL, seed 81 fails that
+assertion at each of its six initializations, with 205 and 263 credits at
+the one the partner model reports.
 
 .. list-table::
    :header-rows: 1

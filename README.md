@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -101,10 +101,10 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
-| Flit store (changed) | 219,850 | 24 | 96,390 | 15 ps | 9.3 ps |
+| Flit store (changed: credit zeroing reported to the path manager) | 219,448 | 24 | 96,330 | 7 ps (15 ps on the tree before) | 25.4 ps (9.3 ps on the tree before) |
 | Switch scheduler (changed) | 79,029 | 0 | 10,519 | 49 ps (20 ps before the change) | 147.4 ps (44.6 ps before) |
 | Multipath scheduler (changed) | 6,805 | 0 | 859 | 6 ps (15 ps before the change) | 55.6 ps (4.6 ps before) |
-| Path manager (changed) | 27,186 | 0 | 3,290 | 7 ps | 32 ps |
+| Path manager (changed: `INIT_ACK` after the credit zeroing) | 27,192 | 0 | 3,294 | 2 ps (7 ps on the tree before) | 1.6 ps (32.3 ps on the tree before) |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
@@ -175,10 +175,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone now has 66 ps in the estimate and 42.5 ps in the timing report (`make build/synth/tro_replay_buffer.result`), up from 0 ps and 10.9 ps, but the whole block has not been synthesized again with it. Among the whole block's failing endpoints, on the tree before these changes, is the replay buffer's free report descriptor at -20.8 ps, behind the multipath scheduler's choice of the new flit that link transmit takes. The buffer now registers both candidate descriptors and applies that late choice after the registers, which only a new whole-block run can confirm.
-- The path manager alone has 7 ps of setup slack in synthesis's layout estimate and 32.3 ps in its timing report (`make synth`, unit `tro_path_manager`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. Before the link-state words were applied as successor lists it had 12 ps and 15.1 ps. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Runs on slightly different RTL of this change gave 0 to 15 ps in the estimate and -13.4 to 32.3 ps in the timing report, so these figures move by some 20 ps with small edits.
+- The path manager alone has 2 ps of setup slack in synthesis's layout estimate and 1.6 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
-- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-14). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
