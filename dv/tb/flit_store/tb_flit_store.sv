@@ -60,6 +60,7 @@ module tb_flit_store;
   logic m_rel_ready = 1'b1;
   logic [17:0] m_rel;
   logic [Bundles*2*10-1:0] credit_count;
+  logic [Bundles-1:0] credit_cleared;
   logic [Bundles*AmountW-1:0] ev_duplicate;
   logic [Bundles*AmountW-1:0] ev_over_credit;
   logic [Bundles*AmountW-1:0] ev_unrouted;
@@ -96,6 +97,7 @@ module tb_flit_store;
       .m_rel_ready       (m_rel_ready),
       .m_rel             (m_rel),
       .credit_count      (credit_count),
+      .credit_cleared    (credit_cleared),
       .ev_duplicate      (ev_duplicate),
       .ev_over_credit    (ev_over_credit),
       .ev_unrouted       (ev_unrouted),
