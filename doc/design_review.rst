@@ -593,3 +593,91 @@ Later findings
        ``INIT_ACK`` reaches link transmit only after the zeroing. The
        store's checker asserts the zeroed counts after each pulse, in the
        ``flit_store`` bench as well.
+   * - LF-15
+     - Full-size synthesis of the whole block (``make synth``, unit
+       ``tro_top``) missed the clock by 15.8 ps in its timing report at 39
+       of the 50 worst endpoints, from a soft decoder's state register
+       through its valid, the soft flit check's round-robin pick and the
+       decoder select into the 400-bit beat mux, the payload word mux and
+       the buffer's write, bypass and read enables. The soft flit check
+       alone had 7 ps in the layout estimate.
+     - Setup miss at 533 MHz at full size
+     - The soft flit check registers each decoder beat before its CRC and
+       payload buffer, enables buffer reads from flops with word 0 read
+       before the grant, and selects its output mux from a delayed copy of
+       the head entry. A result's request or event comes one cycle later
+       (unit interfaces, Soft decoding).
+     - ``make build/synth/tro_soft_rx.result`` (64 ps in the estimate), the
+       whole block's ``make synth`` (no soft flit check path among its
+       worst), the checker's beat register assertions, ``top_link`` seeds
+       20 to 27, 80 and 81
+   * - LF-16
+     - The same whole-block run missed by 22.6 ps from the path manager's
+       newest link-state counter into itself, through the bundle
+       multiplexer, the 8-bit compare and an eight-step chain in path
+       order, in which each path's apply waited on every lower path's.
+     - Setup miss at 533 MHz at full size
+     - Each received word finds its successor in its bundle from the
+       received words alone, and the newest counter only picks where the
+       chain starts, compared against all four bundles at once. The apply
+       rule and its timing are unchanged. Configuration the path manager
+       reads is registered.
+     - The path manager checker's reference of the path-order rule
+       (``a_take_path_order``, ``a_partner_view_path_order``), ``top_link``
+       seeds 1, 2, 40 to 47, 60 to 66, 82 to 87 and 95 to 97, and the whole
+       block's ``make synth``
+   * - LF-17
+     - A path of a bundle goes DOWN or STANDBY, and in that same cycle link
+       transmit starts a control flit on another path of the bundle. The
+       record's valid bit was registered a cycle behind the receive enable,
+       so the flit carried the leaving path's record with ``REC_VALID``
+       set, against the rule for missing records (Control flits).
+     - One-cycle breach of the specification. No protocol effect seen,
+       because ``RESTART_ACK`` falls in the same cycle.
+     - The valid bit falls in the first cycle of DOWN or STANDBY.
+     - The link receive checker's ``a_valid_follows_enable`` at the exact
+       cycle, ``link_rx`` seeds, and the partner model's record check on
+       every top seed
+   * - LF-18
+     - The flit store proof tied the bundle initialization and timeout
+       inputs low, while the data corruption found in the previous round
+       (a release on offer handed to the switch across an initialization
+       while its slot was freed) lives exactly there.
+     - Proof gap on a path that had held data corruption
+     - The proof drives both inputs freely (a timeout is followed by an
+       initialization in the next cycle) and asserts that an offered slot
+       is still held in the store's slot table and that no release comes
+       from a window older than its bundle's last initialization or
+       timeout. Nothing failed.
+     - ``make formal`` (``tro_flit_store`` bounded at depth 14, cover at
+       20), ``make formal-deep`` (depth 15), and ``a_release_fresh`` in the
+       flit store checker on every bench and top seed
+   * - LF-19
+     - The layout's port clock took one latency for both corners, from the
+       earliest arrival of the clock tree at the fast corner to the latest
+       at the slow one. The escalation queue's register-to-output paths
+       were checked for hold against a capture 128 to 178 ps late, and hold
+       repair grew the unit from 22,273 cells to 77,260. Paths from an
+       input straight to an output needed a minimum delay of 113.8 ps as an
+       exception.
+     - Layout three times the size it needs, and an exception the top
+       level would have to keep without a check
+     - A timing mode for each corner, so the port clock follows that
+       corner's own tree. The input-to-output exception is removed. The
+       extra hold repair stays only for the units whose port bits feed
+       macro pins directly (layout flow document).
+     - ``make build/pnr/tro_esc_queue.result`` (47,788 cells, of which
+       3,837 hold buffers) and every unit of ``make pnr``
+   * - LF-20
+     - CI took 54.6 minutes from a fresh clone against the half-hour aim.
+       The top bench's Verilator build needs about 7 minutes on eight free
+       cores, but beside the simulator runs and proofs it got about one and
+       a half cores and took half an hour, and the mixed random seeds ran
+       for up to 15 minutes each.
+     - CI time, no effect on the design
+     - The build's compile jobs follow the cores, code that runs once is
+       compiled without optimization, the mixed seeds run a short window in
+       ``make test`` (every event and check kept) and full length in
+       ``make regress``, and CI runs every check but the Verilator builds
+       at a lower priority.
+     - The fresh-clone CI run given in the README
