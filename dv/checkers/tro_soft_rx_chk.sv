@@ -55,7 +55,7 @@ module tro_soft_rx_chk #(
   localparam int WORDS = `TRO_STORE_BEATS;
   localparam int RESULTS = 2;
   // Cycles from a result's beat 7 to its store request or event, at least
-  localparam int RESULT_LATENCY = 5;
+  localparam longint RESULT_LATENCY = 5;
 
   typedef struct {
     logic [TAG_W-1:0] tag;
