@@ -87,11 +87,11 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size twice this round (`make synth`, unit `tro_top`, about 15 minutes of processor time for synthesis and 7.9 GB at the peak). The first run, on the tree before the last changes to the flit store, the restart exchange, the receive adapter and the replay buffer's window, missed by 205.3 ps in the timing report, every failing endpoint in the replay buffer window's compares of `PSN_LOW` and the receive adapter's word counter. Both were restructured, and the second run, on the RTL as committed, misses by 52.9 ps (the unit constraints have since gained the minimum delays and the hold exception of layout, which leave setup alone). A third run, with `make build/synth/tro_top.result` on the tree that carries the change making `INIT_ACK` wait for the credit zeroing (13 minutes, 2 threads), meets the clock with 89 ps in the estimate and 22.5 ps in the timing report. The tree between the second run and that change was not synthesized at full size, so the gain cannot be split among the changes merged in between, of which the `INIT_ACK` change only adds a few flops to the path manager and a port to the flit store. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size three times this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, TNS 0. The last run, on the RTL as committed (with `INIT_ACK` after the credit zeroing), meets it with 89 ps and 22.5 ps, TNS 0, and is the row below. Hold at the fast corner is -21.5 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size (with `INIT_ACK` after the credit zeroing) | 3,368,168 | 432 | 860,412 | 89 ps | 22.5 ps, TNS 0 (worst endpoints the path manager's newest link-state word and partner view, from its registered path positions); the run before, on an older tree, gave 51 ps and -52.9 ps, TNS -7,921.9 ps, and -205.3 ps before that |
+| Whole block, full size | 3,368,168 | 432 | 860,412 | 89 ps | 22.5 ps, TNS 0 (worst endpoints the path manager's newest link-state word and partner view, from its registered path positions); 51 ps and -52.9 ps at the start of the round |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
@@ -222,7 +222,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
-- Full-size timing was not closed in the run of the earlier tree described here, and the latest whole-block run, which meets the clock with 22.5 ps in the timing report and 89 ps in the estimate (`make build/synth/tro_top.result`, Timing at 533 MHz), has not been repeated or laid out. In the earlier run the whole block met the clock in synthesis's estimate (51 ps) but its timing report missed by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone now has 66 ps in the estimate and 42.5 ps in the timing report (`make build/synth/tro_replay_buffer.result`), up from 0 ps and 10.9 ps, but the whole block has not been synthesized again with it. Among the whole block's failing endpoints, on the tree before these changes, is the replay buffer's free report descriptor at -20.8 ps, behind the multipath scheduler's choice of the new flit that link transmit takes. The buffer now registers both candidate descriptors and applies that late choice after the registers, which only a new whole-block run can confirm.
+- The whole block meets 533 MHz at full size only before layout: 89 ps in synthesis's estimate and 22.5 ps in the timing report (`make synth`, unit `tro_top`), with -21.5 ps of hold at the fast corner before the clock tree. It is far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the timing of the paths between units rests on the unit port budget of the layout flow document. Two runs of this round, on trees a few changes apart, gave 22.5 ps and 25.6 ps in the report, so the margin is about that of the noise between runs.
 - The path manager alone has 2 ps of setup slack in synthesis's layout estimate and 1.6 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
