@@ -526,6 +526,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_switch_sched``
+     - PATHS=2 BUNDLES=1 SLOTS=64
+     - 9,504, 10,173 (126)
+     - 0
+     - 1,430, 42%
+     - 461.7, 627.8
+     - 19.4, 12.5
+     - 0
+     - equivalent, x as any value
+     - pass
 
 
 The escalation queue is the unit that the port clock for each corner was

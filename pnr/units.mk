@@ -22,6 +22,14 @@ PNR_PARAMS_tro_csr := PATHS=2 BUNDLES=1
 PNR_PARAMS_tro_switch_sched := PATHS=2 BUNDLES=1 SLOTS=64
 PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 
+# At the reduced size the switch scheduler keeps its 9-bit slot numbers and
+# 2-bit bundle numbers, so its RTL reads the links, tails, slot destinations
+# and bundle pulses past their depth as x for slots and bundles that this size
+# never carries. The proof takes that x as any value: with the x to be matched
+# whatever it holds, the last round's proof found no relation for 22
+# registers and ended undecided.
+PNR_UNDEFINED_READS_tro_switch_sched := 1
+
 # Submodules of the units without size parameters. A unit of this kind
 # names its module (PNR_TOP_), file lists (PNR_LIST_) and the parameters of
 # its instance where they differ from the module's defaults.
