@@ -526,6 +526,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_soft_rx``
+     - whole
+     - 32,258, 36,748 (738)
+     - 0
+     - 5,315, 43%
+     - 221.3, 475.6
+     - 27.7, 15.8
+     - 0
+     - equivalent, x as any value
+     - pass
    * - ``tro_switch_sched``
      - PATHS=2 BUNDLES=1 SLOTS=64
      - 9,504, 10,173 (126)

@@ -30,6 +30,12 @@ PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 # registers and ended undecided.
 PNR_UNDEFINED_READS_tro_switch_sched := 1
 
+# The soft flit check's two payload buffers are six-word RAMs read by a 3-bit
+# word counter, like link receive's below, so the proof takes the x of words 6
+# and 7 as any value too. With that x to be matched, every proof of the last
+# round ended undecided with no relation found between the registers.
+PNR_UNDEFINED_READS_tro_soft_rx := 1
+
 # Submodules of the units without size parameters. A unit of this kind
 # names its module (PNR_TOP_), file lists (PNR_LIST_) and the parameters of
 # its instance where they differ from the module's defaults.
