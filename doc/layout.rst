@@ -526,6 +526,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_multipath_sched``
+     - whole
+     - 6,805, 7,884 (132)
+     - 0
+     - 948, 44%
+     - 101.0, 410.7
+     - 11.7, 10.7
+     - 0
+     - equivalent
+     - pass
    * - ``tro_soft_rx``
      - whole
      - 32,258, 36,748 (738)

@@ -121,10 +121,11 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Escalation queue | whole | 77,260 | 8 | 20,497, 33% | 47.8, 291.3 | 41.4, 7.4 | 0 | equivalent | pass |
 | Receive adapter | whole | 65,712 | 32 | 16,466, 27% | 76.8, 318.4 | 22.6, 2.1 | 0 | equivalent | pass |
 | Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 45,657 | 24 | 42,833, 42% | 137.9, 553.5 | 51.9, 12.0 | 0 | equivalent | pass |
+| Multipath scheduler | whole | 7,884 | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
 | Soft flit check | whole | 36,748 | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x as any value | pass |
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 10,173 | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x as any value | pass |
 
-The common cells other than the clock gate, the product-code encoder, the replay buffer, the multipath scheduler, the path manager and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder, 79.7 ps for the replay buffer, 43.1 ps for the multipath scheduler, 76.5 ps for the path manager and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since, nor since the replay buffer and the path manager changed. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
+The common cells other than the clock gate, the product-code encoder, the replay buffer, the path manager and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder, 79.7 ps for the replay buffer, 76.5 ps for the path manager and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since, nor since the replay buffer and the path manager changed. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
 
 ### Netlist simulation
 
