@@ -428,11 +428,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_lrx_window``
      - whole
-     - 3,490, 3,908 (81)
+     - 3,483, 3,905 (71)
      - 0
-     - 489, 44%
-     - 650.1, 972.0
-     - 42.2, 15.9
+     - 488, 44%
+     - 587.0, 649.0
+     - 40.2, 11.0
      - 0
      - equivalent
      - pass
@@ -665,7 +665,7 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, 16 macros of the soft hold RAM's shape
    * - Link receive
      - ``tro_lrx_window``
-     - 3,490
+     - 3,483
      - whole
    * -
      - ``ram_1r1w_link`` (``tro_ram_1r1w``)

@@ -124,6 +124,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Multipath scheduler | whole | 7,884 | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
 | Soft flit check | whole | 36,748 | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x as any value | pass |
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 10,173 | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x as any value | pass |
+| Link receive window | whole | 3,905 | 0 | 488, 44% | 587.0, 649.0 | 40.2, 11.0 | 0 | equivalent | pass |
 
 The common cells other than the clock gate, the product-code encoder, the replay buffer, the path manager and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder, 79.7 ps for the replay buffer, 76.5 ps for the path manager and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since, nor since the replay buffer and the path manager changed. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
 
