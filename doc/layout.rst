@@ -526,6 +526,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_replay_buffer``
+     - whole
+     - 34,077, 42,175 (3,780)
+     - 2
+     - 10,666, 43%
+     - 250.9, 506.9
+     - 41.5, 6.4
+     - 0
+     - equivalent
+     - pass
    * - ``tro_multipath_sched``
      - whole
      - 6,805, 7,884 (132)
