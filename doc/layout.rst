@@ -546,6 +546,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_path_manager``
+     - whole
+     - 27,186, 30,748 (724)
+     - 0
+     - 3,462, 8%
+     - 194.6, 474.4
+     - 40.5, 11.2
+     - 0
+     - equivalent
+     - pass
    * - ``tro_soft_rx``
      - whole
      - 32,258, 36,748 (738)
@@ -609,11 +619,11 @@ counts below are those of synthesis at full size.
      - 8 macros each
    * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
      - whole
-     - 20,515, 10,497 and 34,314 cells
+     - 20,515, 10,497 and 34,077 cells
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
-     - 6,344 to 32,936 cells
+     - 6,805 to 32,258 cells
    * - ``tro_csr``
      - ``PATHS=2 BUNDLES=1``
      - 41,349 cells at full size
