@@ -594,6 +594,27 @@ clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 clock). A hold repair on the routed wires would need fewer buffers, and the
 flow has none.
 
+The soft flit check and the switch scheduler at its reduced size read arrays
+past their ends. The soft flit check's two payload buffers are six-word RAMs
+read at a 3-bit word counter. The counter can pass word 5 after a flit, but no
+read is enabled there, so from the reset words 6 and 7 are never read (by our
+reading of the RTL, and the RAM checker asserts it in simulation). At
+``SLOTS=64`` and one bundle the switch scheduler still carries 9-bit slot and
+2-bit bundle numbers, so its links, queue tails, slot destinations and bundle
+pulses are read past their ends for slots and bundles that this size never
+has. At full size every such index fits its array exactly. The RTL gives x
+there, and the netlist may give any value. Both units are therefore proved
+with such an x taken as any value (``PNR_UNDEFINED_READS_`` in
+``pnr/units.mk``), like link receive's payload RAM. Both proofs held from any
+power-up state, in 11 s for the switch scheduler and 31 s for the soft flit
+check. On the same routed netlists we also ran the proof that has to match the
+x whatever it holds, and both ended undecided with no relation found between
+the registers: the switch scheduler after about 8.5 minutes with 22 registers
+of the RTL left without a partner, and the soft flit check after about 9
+minutes with 1,024 register inputs apart, as many as the read data bits of its
+two buffers. Last round both units had ended undecided in the same way, from
+power-up and from the reset.
+
 Units and sizes
 ---------------
 
