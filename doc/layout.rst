@@ -576,6 +576,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent, x as any value
      - pass
+   * - ``tro_flit_store``
+     - PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
+     - 23,488, 43,367 (3,535)
+     - 24
+     - 42,295, 42%
+     - 245.2, 490.7
+     - 47.1, 10.0
+     - 0
+     - equivalent
+     - pass
 
 
 The escalation queue is the unit that the port clock for each corner was

@@ -111,7 +111,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 
 ### Layout
 
-`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's and the flit store's rows are of their older RTL). The path manager was laid out before the fix of the stale credit counts in the first `INIT_ACK` control flit (see Known issues), so it has to be laid out again if that fix changes it. Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's row is of its older RTL). The path manager and the flit store were laid out before the fix of the stale credit counts in the first `INIT_ACK` control flit (see Known issues), so they have to be laid out again if that fix changes them. Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
 
 | Unit | Size | Cells | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -120,7 +120,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Deskew RAM | whole | 9,441 | 8 | 3,223, 25% | 367.1, 858.4 | 13.5, 16.8 | 0 | equivalent | pass |
 | Escalation queue | whole | 77,260 | 8 | 20,497, 33% | 47.8, 291.3 | 41.4, 7.4 | 0 | equivalent | pass |
 | Receive adapter | whole | 65,712 | 32 | 16,466, 27% | 76.8, 318.4 | 22.6, 2.1 | 0 | equivalent | pass |
-| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 45,657 | 24 | 42,833, 42% | 137.9, 553.5 | 51.9, 12.0 | 0 | equivalent | pass |
+| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 43,367 | 24 | 42,295, 42% | 245.2, 490.7 | 47.1, 10.0 | 0 | equivalent | pass |
 | Replay buffer | whole | 42,175 | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
 | Multipath scheduler | whole | 7,884 | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
 | Path manager | whole | 30,748 | 0 | 3,462, 8% | 194.6, 474.4 | 40.5, 11.2 | 0 | equivalent | pass |
@@ -188,7 +188,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
-- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-9), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. Its layout figures are from before the change. A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
+- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-9), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. At the layout size it now passes layout with 245.2 ps of setup slack at the slow corner (`make build/pnr/tro_flit_store.result`). A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
@@ -206,6 +206,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither were the receive adapter and the flit store since their RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence (`make eq`) has not been rerun on the changed units, and the clock gate's equivalence proof runs with the glitch rule off.
+- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither was the receive adapter since its RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence (`make eq`) has not been rerun on the changed units, and the clock gate's equivalence proof runs with the glitch rule off.
 - The whole block's netlist has not passed a gate-level test. `make gls` runs the top bench's smoke test on it, but the run needs up to about 9 GB of free memory, and each of five tries on the shared machine was stopped when the machine passed 20 GB in use, after the build and at most 2,000 cycles after reset (`gls:top_link:1` in `dv/known_failures`). No reduced top was simulated instead. The block elaborates at reduced sizes (`PATHS=2 BUNDLES=1 SOFT_DECODERS=1 STORE_SLOTS=64 REORDER_WINDOW=32 REPLAY_ENTRIES=4`), but the top bench cannot drive it. The bench takes every size from the fixed definitions of `rtl/tro_defs.vh`, instantiates the block at its default sizes, names the partners of all four bundles in its macros, and compiles tests that index all eight paths. It would take sizes that a define can set in the definitions file and the bench, the block's own uses of `TRO_PATHS` replaced by its parameter, the partner macros built from `BUNDLES`, the tests for more paths than the size has compiled out, and a synthesis unit at the reduced size.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
