@@ -26,14 +26,15 @@ PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 # 2-bit bundle numbers, so its RTL reads the links, tails, slot destinations
 # and bundle pulses past their depth as x for slots and bundles that this size
 # never carries. The proof takes that x as any value: with the x to be matched
-# whatever it holds, the last round's proof found no relation for 22
-# registers and ended undecided.
+# whatever it holds, it found no relation for 22 registers and ended
+# undecided, in this round and the last.
 PNR_UNDEFINED_READS_tro_switch_sched := 1
 
 # The soft flit check's two payload buffers are six-word RAMs read by a 3-bit
 # word counter, like link receive's below, so the proof takes the x of words 6
-# and 7 as any value too. With that x to be matched, every proof of the last
-# round ended undecided with no relation found between the registers.
+# and 7 as any value too. With that x to be matched, the proof from power-up
+# ended undecided with no relation found between the registers, in this round
+# and the last, and so did every other proof of the last round.
 PNR_UNDEFINED_READS_tro_soft_rx := 1
 
 # Submodules of the units without size parameters. A unit of this kind
