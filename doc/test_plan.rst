@@ -124,10 +124,11 @@ planned, and its status changes as the tests land.
        events in a random order between stretches of uniform or bursty
        traffic on both VCs, with PHY backpressure both ways and random
        register reads. See the section on the mixed random test below.
-       ``make test`` runs seeds 100 to 107 and ``make regress`` seeds 100
-       to 163, of which 110 to 112 run the tests of the row above. A mixed seed holds up to 3 GB in the simulator, so the top
-       bench's ``seeds`` file spreads seeds 100 to 107 among the directed
-       seeds, and ``make test`` does not start them all at once.
+       ``make test`` runs seeds 100 to 107 short and ``make regress`` the 64
+       seeds of its list at full length (see below). A mixed seed holds up to 3 GB
+       in the simulator, so the top bench's ``seeds`` file spreads seeds 100
+       to 107 among the directed seeds, and ``make test`` does not start
+       them all at once.
    * - Random start state
      - runs
      - Every module that a bench compiles from ``rtl/`` and the macro
@@ -588,9 +589,15 @@ before any request could have been accepted, or with the epoch of the
 exchange before the park. A control flit that names another bundle or
 position than the path it arrives on is skipped, because the mismatch tests
 wire such paths on purpose. Either check fails the run as a protocol error
-of the partner. The credit check fails seed 81, where the block's first
-``INIT_ACK`` after the partner's initialization carries its old counts
-(listed in ``dv/known_failures``).
+of the partner. The credit check found that the block's first
+``INIT_ACK`` after the partner's initialization could carry its old counts
+(seed 81, design review LF-14). The top checker now asserts on every seed
+that a path's control content shows ``INIT_ACK`` only from the cycle after
+the store has zeroed the credits of the bundle's last initialization, and
+never in the cycle of a ``bundle_flush`` or ``bundle_init`` of the bundle.
+With the old timing applied to a copy of the RTL, seed 81 fails that
+assertion at each of its six initializations, with 205 and 263 credits at
+the one the partner model reports.
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +821,17 @@ order per source, VC and destination), the partner models (no protocol error,
 nothing beyond credit), the port rules of the bench and the bound checkers.
 Parking is held off outside its own event with a ``LOAD`` of 0x5000, so a
 light stretch of traffic never parks a path by surprise.
+
+``make test`` runs the mixed seeds short, with the plusarg ``+mixed_short``
+that the bench's ``test_plusargs`` file gives every run of ``make test``. A
+short run cuts the traffic between events, the noise window and the settling
+after the noise, lost ACK, path down and reset events to a quarter. A seed
+draws its layout and the order of its events before any traffic, so both
+stay the same in a short run, while the details drawn later (such as the
+noisy paths or the kind of path down) can differ. Every check of the table
+below runs. The settling before and after the escalation overflow keeps its
+full length, because its counters must be at rest when they are compared.
+``make regress`` runs its seeds at full length.
 
 .. list-table::
    :header-rows: 1

@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput target is met over 100,000 cycles. Full-size timing still misses 533 MHz in the timing report, and layout, netlist simulation and the release are still open; these and the other open cases are listed under Known issues.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -48,8 +48,8 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
 | Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (bound 99 of the interface specification) | `make test` (`top_link` seed 98) |
-| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move, against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
-| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549), replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
+| Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move in the simulator (96.53%, 97.40% and 97.91% in Verilator), against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
+| Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549) in the simulator, 416 and 1,346 in Verilator, replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
 | Low load: four-path bundle at 25% load | at least two paths in standby within 20,000 cycles, woken on demand without loss | two paths parked at cycles 6,296 and 10,403, woken at 12,295 and 13,362 after the load rose, none lost | `make test` (`top_link` seed 43) |
 | Soft decoder against the fixed-point model | bit-exact on 2,000 blocks | bit-exact on 2,000 noise blocks (raw BER 1e-3 to 5e-2) and 94 directed blocks, every output bit, outcome and half-iteration count | `make test` (`soft_decoder`) |
@@ -101,34 +101,62 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
-| Flit store (changed) | 219,850 | 24 | 96,390 | 15 ps | 9.3 ps |
+| Flit store (changed: credit zeroing reported to the path manager) | 219,448 | 24 | 96,330 | 7 ps (15 ps on the tree before) | 25.4 ps (9.3 ps on the tree before) |
 | Switch scheduler (changed) | 79,029 | 0 | 10,519 | 49 ps (20 ps before the change) | 147.4 ps (44.6 ps before) |
 | Multipath scheduler (changed) | 6,805 | 0 | 859 | 6 ps (15 ps before the change) | 55.6 ps (4.6 ps before) |
-| Path manager (changed) | 27,186 | 0 | 3,290 | 7 ps | 32 ps |
+| Path manager (changed: `INIT_ACK` after the credit zeroing) | 27,192 | 0 | 3,294 | 2 ps (7 ps on the tree before) | 1.6 ps (32.3 ps on the tree before) |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
 
 ### Layout
 
-`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. The units below were laid out this round with `make build/pnr/UNIT.result` on the tree before the last RTL changes (so the receive adapter's row is of its older RTL). The path manager and the flit store were laid out before the fix of the stale credit counts in the first `INIT_ACK` control flit (see Known issues), so they have to be laid out again if that fix changes them. Each passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL.
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. Each corner is timed in a timing mode of its own, so the port clock of the port delays follows that corner's clock tree; under the one port clock of earlier rounds, which spanned both corners, hold repair padded nearly every port path. The units below were laid out this round, each with `make build/pnr/UNIT.result` and `PNR_CORES=2`; `make pnr` runs every unit of `pnr/units.mk` and lists each with its result in `build/pnr/table.tsv`. A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL. The hard decoder, link receive, link transmit and the soft decoder take no size parameter and are laid out by their submodules, each at the parameters of its instance ("Units and sizes" in `doc/layout.rst`). Slack is in ps on the extracted wires; the cells after layout include the hold buffers (in brackets) and a buffer on every port.
 
-| Unit | Size | Cells | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| Clock gate | whole | 8 | 0 | 2, 5% | 190.6, 272.8 | 60.1, 41.3 | 0 | equivalent | pass |
-| Soft hold RAM | whole | 7,952 | 8 | 13,208, 27% | 751.9, 864.0 | 3.8, 19.5 | 0 | equivalent | pass |
-| Deskew RAM | whole | 9,441 | 8 | 3,223, 25% | 367.1, 858.4 | 13.5, 16.8 | 0 | equivalent | pass |
-| Escalation queue | whole | 77,260 | 8 | 20,497, 33% | 47.8, 291.3 | 41.4, 7.4 | 0 | equivalent | pass |
-| Receive adapter | whole | 65,712 | 32 | 16,466, 27% | 76.8, 318.4 | 22.6, 2.1 | 0 | equivalent | pass |
-| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 43,367 | 24 | 42,295, 42% | 245.2, 490.7 | 47.1, 10.0 | 0 | equivalent | pass |
-| Replay buffer | whole | 42,175 | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
-| Multipath scheduler | whole | 7,884 | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
-| Path manager | whole | 30,748 | 0 | 3,462, 8% | 194.6, 474.4 | 40.5, 11.2 | 0 | equivalent | pass |
-| Soft flit check | whole | 36,748 | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x as any value | pass |
-| Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 10,173 | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x as any value | pass |
-| Link receive window | whole | 3,905 | 0 | 488, 44% | 587.0, 649.0 | 40.2, 11.0 | 0 | equivalent | pass |
+| Unit | Size | Cells after synthesis | Cells after layout (hold buffers) | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Single-port RAM wrapper | whole | 7,401 | 7,858 (47) | 0 | 1,147, 42% | 641.3, 964.1 | 63.2, 21.6 | 0 | equivalent | pass |
+| RAM tile | whole | 1 | 637 (115) | 1 | 2,840, 26% | 957.1, 1000.0 | 54.5, 10.2 | 0 | equivalent | pass |
+| 1R1W RAM wrapper | whole | 7,473 | 8,040 (46) | 0 | 1,155, 42% | 645.4, 958.5 | 44.1, 21.5 | 0 | equivalent | pass |
+| Clock gate | whole | 3 | 8 (0) | 0 | 1, 2% | 199.1, 272.8 | 68.5, 41.3 | 0 | equivalent | pass |
+| FIFO | whole | 529 | 622 (7) | 0 | 82, 46% | 525.3, 620.1 | 42.9, 16.1 | 0 | equivalent | pass |
+| Round-robin arbiter | whole | 28 | 40 (1) | 0 | 4, 61% | 391.3, 556.1 | 37.2, 17.1 | 0 | equivalent | pass |
+| CRC-32 data term | whole | 48 | 83 (0) | 0 | 8, 64% | 326.8, 526.8 | 52.1, 14.8 | 0 | equivalent | pass |
+| CRC-32 state advance | whole | 58 | 122 (0) | 0 | 13, 67% | 308.6, 514.4 | 68.2, 22.8 | 0 | equivalent | pass |
+| CRC-32 step | whole | 56 | 128 (0) | 0 | 15, 67% | 287.5, 507.5 | 68.5, 23.3 | 0 | equivalent | pass |
+| Flit check | whole | 3,698 | 4,485 (149) | 0 | 642, 45% | 617.7, 950.9 | 27.6, 16.1 | 0 | equivalent | pass |
+| Soft hold RAM | `WIDTH=2048 DEPTH=24` | 9 | 11,550 (7,162) | 8 | 13,391, 27% | 721.0, 788.4 | 12.0, 2.3 | 0 | equivalent | pass |
+| Deskew RAM | `WIDTH=512 DEPTH=24` | 2,078 | 5,008 (1,171) | 8 | 2,757, 22% | 734.1, 972.9 | 10.9, 3.1 | 0 | equivalent | pass |
+| Receive adapter | whole | 20,515 | 48,422 (18,811) | 32 | 14,402, 24% | 241.3, 477.8 | 33.2, 0.6 | 0 | equivalent | pass |
+| Product-code encoder | whole | 10,497 | 12,503 (317) | 0 | 1,640, 45% | 539.2, 628.0 | 33.5, 9.4 | 0 | equivalent | pass |
+| Escalation queue | whole | 22,273 | 47,788 (3,837) | 8 | 17,570, 28% | 61.5, 381.0 | 26.5, 5.5 | 0 | equivalent | pass |
+| Register block | `PATHS=2 BUNDLES=1` | 10,913 | 12,245 (293) | 0 | 1,539, 44% | 371.3, 626.2 | 40.1, 10.8 | 0 | equivalent | pass |
+| Hard decoder: row stage | whole | 15,403 | 18,889 (1,010) | 0 | 2,284, 46% | 468.5, 882.1 | 36.9, 12.1 | 0 | equivalent | pass |
+| Hard decoder: engine | whole | 26,158 | 31,304 (1,115) | 0 | 3,825, 45% | 320.4, 797.8 | 26.6, 9.1 | 0 | equivalent | pass |
+| Hard decoder: pass buffer | `SLOTS=2` | 32,264 | 36,962 (857) | 0 | 5,214, 44% | 724.6, 995.8 | 28.6, 12.4 | 0 | equivalent | pass |
+| Hard decoder: escalation | whole | 14,838 | 35,484 (12,523) | 16 | 28,897, 13% | 298.0, 501.5 | 90.4, 9.9 | 0 | equivalent | pass |
+| Link receive: window | whole | 3,483 | 3,905 (71) | 0 | 488, 44% | 587.0, 649.0 | 40.2, 11.0 | 0 | equivalent | pass |
+| Link receive: payload RAM | `WIDTH=512 DEPTH=6` | 12,868 | 14,999 (641) | 0 | 2,062, 44% | 649.1, 962.1 | 42.8, 10.4 | 0 | equivalent, x of the RTL as any value | pass |
+| Link transmit: frame buffer | whole | 9,546 | 16,630 (3,053) | 0 | 1,998, 35% | 898.3, 1083.9 | 42.3, 8.1 | 0 | equivalent | pass |
+| Link transmit: word CRC term | `DATA_W=512` | 2,890 | 3,469 (0) | 0 | 489, 46% | 92.4, 417.5 | 173.0, 74.4 | 0 | equivalent | pass |
+| Link transmit: fixed-field CRC term | `DATA_W=3168` | 34,181 | 41,291 (0) | 0 | 5,523, 46% | -163.2, 270.1 | 289.1, 128.8 | 0 | equivalent | fail |
+| Link transmit: trailer CRC advance | `DATA_W=32` | 168 | 233 (0) | 0 | 31, 49% | 245.8, 483.8 | 104.2, 40.3 | 0 | equivalent | pass |
+| Soft decoder: cross check | whole | 6,496 | 7,218 (0) | 0 | 934, 44% | 810.4, 1040.8 | 102.2, 48.0 | 0 | equivalent | pass |
+| Soft decoder: SISO soft input | whole | 5,111 | 6,070 (0) | 0 | 643, 45% | 5.8, 361.2 | 69.5, 23.7 | 0 | equivalent | pass |
+| Soft decoder: SISO least reliable | whole | 7,291 | 7,835 (33) | 0 | 1,024, 42% | 438.3, 866.1 | 53.9, 14.0 | 0 | equivalent | pass |
+| Soft decoder: SISO candidates | whole | 12,179 | 14,996 (1,285) | 0 | 1,846, 46% | 631.6, 961.1 | 9.5, 9.0 | 0 | equivalent | pass |
+| Soft decoder: SISO choice | whole | 11,837 | 13,153 (336) | 0 | 1,575, 43% | 549.1, 927.2 | 9.8, 9.8 | 0 | equivalent | pass |
+| Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
+| Replay buffer | whole | 34,077 | 42,175 (3,780) | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
+| Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
+| Path manager | whole | 27,186 | 30,748 (724) | 0 | 3,462, 8% | 194.6, 474.4 | 40.5, 11.2 | 0 | equivalent | pass |
+| Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
+| Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
+| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,488 | 43,367 (3,535) | 24 | 42,295, 42% | 245.2, 490.7 | 47.1, 10.0 | 0 | equivalent | pass |
 
-The common cells other than the clock gate, the product-code encoder and the register block at `PATHS=2 BUNDLES=1` passed in an earlier run, before the input-to-output minimum delay and the second hold repair were added (worst setup slack at the slow corner 306.2 ps for the encoder and 231.3 ps for the register block); their other figures were not kept, and they have not been laid out again since. The hard decoder, link receive, link transmit and the soft decoder are over 40,000 cells and take no size parameters, so they are not laid out. Most cells of the escalation queue, the receive adapter and the deskew RAM after layout are hold buffers (see Known issues).
+The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues). The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%. One run had not ended when this round closed: link receive laid out whole (40,565 cells after synthesis, 47,232 after layout with 1,671 hold buffers, no DRC violation, setup slack 293.3 and 526.5 ps and hold slack 44.6 and 8.7 ps at the slow and fast corners, proofs from power-up and from the reset undecided after 1,200 s each, the two-step proof through the synthesized netlist running).
+
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer and link receive's window were laid out on their final RTL. The path manager and the flit store rows are of the RTL before the fix of the stale credit counts in the first `INIT_ACK` control flit, which changes both. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
 
 ### Netlist simulation
 
@@ -155,13 +183,13 @@ It prints one summary line for each of the six targets, the total and its own wa
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build and top, and Verible's format check of every RTL file; waivers with their reasons are in `scripts/lint_waivers.vlt` |
-| `make test` | every bench on each seed of its `seeds` file, in the simulator with assertions and in Verilator, each from a random start state of every design module and macro model it compiles; the reference model's pytest tests; and the soft pattern files of `dv/tests/cases`, made again by their generator and compared with the committed copies |
+| `make test` | every bench on each seed of its `seeds` file, in the simulator with assertions and in Verilator, each from a random start state of every design module and macro model it compiles, with the plusargs of the bench's `test_plusargs` file (the top bench's mixed seeds run short); the reference model's pytest tests; and the soft pattern files of `dv/tests/cases`, made again by their generator and compared with the committed copies |
 | `make elab` | synthesis reads every unit and the whole top and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches, each applied to a copy of `rtl/` and run in the simulator; a bench with a `mutant_seeds` file runs only those seeds, and every bench first passes unchanged |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their catching benches, each applied to a copy of `rtl/` and run in the simulator; a bench with a `mutant_seeds` file runs only those seeds, and every bench first passes unchanged; `MUTANT_IDS="M22 M23"` runs those rows alone |
 | `make coverage` | line and branch coverage of the RTL, merged from the Verilator runs of `make test` (whose builds count coverage), per file and in total, with the exclusions of `dv/coverage_exclusions`; and every bin of every bench's covergroups, each hit on some seed or listed with its reason in `dv/coverage_gaps` |
 | `make formal` | formal proofs of the FIFO, the arbiter, the flit store with its write arbiter and the replay buffer with its replay offers, with the cover tasks of the first three and of the replay offers |
 | `make formal-deep` | the deeper bounded tasks of the flit store and the replay buffer (about 22 and 26 minutes) and the replay buffer's cover task (over 40 minutes), outside CI |
-| `make regress` | the top bench's mixed random test on the seeds of `dv/tb/top_link/regress_seeds` in both simulators (outside CI) |
+| `make regress` | the top bench's mixed random test at full length on the seeds of `dv/tb/top_link/regress_seeds` in both simulators, with results and coverage data in `build/regress` (outside CI) |
 | `make throughput` | the top's throughput test over 100,000 cycles, in the simulator or with `THROUGHPUT_SIMULATOR=verilator` in Verilator (outside CI, about 15 minutes in the simulator) |
 | `make model` | the Murphi protocol models, each to exhaustion (outside CI) |
 | `make accuracy` | the soft decoding accuracy measurement (outside CI, several minutes on eight cores) |
@@ -170,9 +198,30 @@ It prints one summary line for each of the six targets, the total and its own wa
 | `make gls` | the datapath benches on their units' synthesized netlists and the top bench's smoke test on the whole block's netlist, from X, with every control output known after reset (outside CI, see the test plan) |
 | `make pnr` | layout of each unit of `pnr/units.mk` through the stock OpenROAD flow on ASAP7, at 533 MHz and both corners, with the routed netlist proved equal to its RTL (outside CI, see `doc/layout.rst`) |
 
-The top bench's Verilator build keeps every task of the bench out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it any more. Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
+The top bench's Verilator build keeps the tasks of the bench, the link partners and the latency monitor out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it. Only the code that runs every cycle is compiled with -O1. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
 The last run from a fresh clone, with an empty HOME, on eight cores and on the tree just before the last documentation and known-failure changes, passed all six targets: 684 checks passed and none failed, with the two listed `link_rx` seed 3 runs reported apart (formal 8, mutants 30, lint 115, test 350, elab 24, coverage 157). It took 54 min 39 s of wall clock, against the aim of half an hour, while a whole-block synthesis ran beside it. The top bench's Verilator build took 29.5 minutes of that (45 minutes of processor time), and the mixed random seeds in the simulator and the top mutants' seeds fill most of the rest.
+
+CI has not been run as a whole since the top bench's Verilator build and the mixed seeds were changed. Their parts were measured one at a time on the same eight cores while other work ran on them (load average 15 to 30), so processor time is the figure to compare, and wall clock is given only as it was seen. Both builds are the coverage build of `make test`, through `scripts/run_bench build`.
+
+| Part | Before the change | After it |
+|---|---|---|
+| Top bench's Verilator build, processor time | 1,771 s | 1,582 s |
+| Verilation of the top, on one thread, within that | 205 s | 235 s |
+| Generated C++ | 293 MB in 380 files, the largest 8.1 MB (one function of 7.5 MB, a link partner's clocked block) | 281 MB in 382 files, the largest 6.0 MB (the soft decoder's coverage set-up, now compiled without optimization); the longest function 4.1 MB (the latency monitor's clocked block) |
+| Longest compile of one file, processor time | 44 s (the coverage set-up at -O1) | not timed alone |
+| Wall clock seen for the build | 23.0 min on 3 jobs | 27.0 min on 2 jobs |
+| Mixed seed 100 at full length in Verilator | 34,200 cycles in 154.8 s | the same 34,200 cycles in 155.5 s |
+| Mixed seed 100 in Verilator, as `make test` runs it | 34,200 cycles in 154.8 s | 20,946 cycles in 103.3 s (short) |
+| Mixed seed 100 in the simulator | 32,086 cycles in 202 s (full length, `make regress`) | 19,646 cycles in 165 s (short, `make test`) |
+
+Short, as `make test` runs them, seeds 101 and 102 passed in the simulator in 159 s and 132 s (19,919 and 19,014 cycles), and seeds 100 to 107 passed in Verilator in 74 s to 111 s (18,551 to 22,938 cycles). Seeds 103 to 107 were not run short in the simulator. A short run draws the details of its events differently from the long run of its seed, so its covergroup bins can differ. From their logs, the eight short Verilator runs began every event with both uniform and bursty traffic and took the path down in all four ways, so they reach every bin of `mixed_cg`; `make coverage` itself was not run.
+
+A build with files split four times finer (1,046 files) took 1,948 s, because each file costs about 0.8 s of compiler start-up, so the split was left at its default. On eight free cores the build needs about 7 minutes before and after the change: the verilation of about 4 minutes on one thread, then about 1,300 s of compile over eight jobs and the link. The 29.5 minutes of the last run are therefore the build's share of cores beside the other checks (about 1.5 cores), not a serial step.
+
+The top mutants (`make mutants MUTANT_IDS="M22 M23 M24 M25 M26 M27 M28 M29 M30 M31 M32"`, two at a time) were all killed, in 21.1 minutes and 1,840 s of processor time. The unchanged design's nine seeds took 530 s of that. Seed 1 killed M22, M23, M24, M26, M27 and M28, seed 4 killed M25, M29 and M30, and seed 46 killed M31 and M32, which first ran seeds 1, 4, 11, 21, 25 and 43 (about 330 s each). Seeds 46, 43 and 47 now come right after seeds 1 and 4 in `mutant_seeds`, and every seed stays. Run again in that order (`make mutants MUTANT_IDS="M31 M32"`), M31 and M32 were killed by seed 46 after seeds 1 and 4, in about 140 s each.
+
+From these parts we estimate the next CI run at about 50 minutes, still over the aim: the build's 11% less processor time at the same share of cores gives about 3 minutes, and the short mixed seeds and the reordered mutant seeds save about 18 minutes of processor time, about 2 minutes of wall clock on eight busy cores. This is an estimate from the parts, not a measured run.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -180,10 +229,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
 - Full-size timing is not closed. The whole block meets the clock in synthesis's estimate (51 ps) but its timing report misses by 52.9 ps (TNS -7,921.9 ps, `make synth`, unit `tro_top`), in three groups: the soft decoder's state register into the payload buffer of the soft flit check (39 of the 50 worst endpoints), the path manager's newest link-state word into itself, and the switch scheduler's counts into themselves. Each unit passes alone, so the large netlist comes out slower than the units do. This is the second round of full-size timing fixes (-275 ps at its start, -205.3 ps after its first changes, -52.9 ps now), and the miss stays listed with this best figure. Hold slack at the fast corner is -11 to -25 ps before the clock tree in every unit and -23.5 ps in the whole block, for layout to repair. The replay buffer alone now has 66 ps in the estimate and 42.5 ps in the timing report (`make build/synth/tro_replay_buffer.result`), up from 0 ps and 10.9 ps, but the whole block has not been synthesized again with it. Among the whole block's failing endpoints, on the tree before these changes, is the replay buffer's free report descriptor at -20.8 ps, behind the multipath scheduler's choice of the new flit that link transmit takes. The buffer now registers both candidate descriptors and applies that late choice after the registers, which only a new whole-block run can confirm.
-- The path manager alone has 7 ps of setup slack in synthesis's layout estimate and 32.3 ps in its timing report (`make synth`, unit `tro_path_manager`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. Before the link-state words were applied as successor lists it had 12 ps and 15.1 ps. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Runs on slightly different RTL of this change gave 0 to 15 ps in the estimate and -13.4 to 32.3 ps in the timing report, so these figures move by some 20 ps with small edits.
+- The path manager alone has 2 ps of setup slack in synthesis's layout estimate and 1.6 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
-- After the partner alone initializes a bundle, the block's first control flit with `INIT_ACK` can carry its credit counts from before the initialization (`top_link` seed 81, listed in `dv/known_failures`; design review, LF-14). The partner loads G from that flit, as the interface specification says, and the fresh counts that follow are older in the wrap-aware order, so it held 205 unused request credits where the block had granted 17 to 48 in the next 100 cycles, and it may send that many flits into the fresh reorder window. The partner model's credit check found it; the RTL is not changed on this branch.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
@@ -200,12 +248,12 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
-- CI takes 54 min 39 s from a fresh clone on eight cores, against the aim of half an hour. The top bench's Verilator build alone takes about half an hour beside the other checks, and the mixed random seeds run for up to 15 minutes each in the simulator. The limits on a run's wall clock are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI took 54 min 39 s in its last run from a fresh clone on eight cores, against the aim of half an hour, and from the parts measured since we estimate about 50 minutes (see Building and testing). The top bench's Verilator build needs about 7 minutes on eight free cores, but beside the other checks it got about 1.5 cores and took about half an hour. Giving the build the cores first, for example by starting the other checks at a lower priority while it runs, was not tried. The limits on a run's wall clock are generous because of that sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - The top's RTL file holds about 880 lines of logic, above the house limit of about 600, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are not laid out. The units that passed before the input-to-output minimum delay was added were not laid out again, and neither was the receive adapter since its RTL changed. The layout's port clock takes one latency for both corners, from the earliest arrival of the clock tree at the fast corner to the latest at the slow one, which charges paths through the ports with a skew that no corner has: hold repair then pads register-to-output paths at the fast corner, so most cells of the escalation queue (22,273 after synthesis, 77,260 after layout), the receive adapter and the deskew RAM are hold buffers, and paths from an input straight to an output are given a minimum delay of 113.8 ps instead, which the block's top level must keep as a bound on the skew between the two neighbours (not checked at the top). A timing mode for each corner would remove the cause and was not tried. Equivalence (`make eq`) has not been rerun on the changed units, and the clock gate's equivalence proof runs with the glitch rule off.
+- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
 - The whole block's netlist has not passed a gate-level test. `make gls` runs the top bench's smoke test on it, but the run needs up to about 9 GB of free memory, and each of five tries on the shared machine was stopped when the machine passed 20 GB in use, after the build and at most 2,000 cycles after reset (`gls:top_link:1` in `dv/known_failures`). No reduced top was simulated instead. The block elaborates at reduced sizes (`PATHS=2 BUNDLES=1 SOFT_DECODERS=1 STORE_SLOTS=64 REORDER_WINDOW=32 REPLAY_ENTRIES=4`), but the top bench cannot drive it. The bench takes every size from the fixed definitions of `rtl/tro_defs.vh`, instantiates the block at its default sizes, names the partners of all four bundles in its macros, and compiles tests that index all eight paths. It would take sizes that a define can set in the definitions file and the bench, the block's own uses of `TRO_PATHS` replaced by its parameter, the partner macros built from `BUNDLES`, the tests for more paths than the size has compiled out, and a synthesis unit at the reduced size.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
