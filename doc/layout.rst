@@ -617,11 +617,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_path_manager``
      - whole
-     - 27,186, 30,748 (724)
+     - 27,192, 30,742 (726)
      - 0
-     - 3,462, 8%
-     - 194.6, 474.4
-     - 40.5, 11.2
+     - 3,472, 8%
+     - 228.3, 471.8
+     - 39.3, 13.2
      - 0
      - equivalent
      - pass

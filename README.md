@@ -149,14 +149,14 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
 | Replay buffer | whole | 34,077 | 42,175 (3,780) | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
 | Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
-| Path manager | whole | 27,186 | 30,748 (724) | 0 | 3,462, 8% | 194.6, 474.4 | 40.5, 11.2 | 0 | equivalent | pass |
+| Path manager | whole | 27,192 | 30,742 (726) | 0 | 3,472, 8% | 228.3, 471.8 | 39.3, 13.2 | 0 | equivalent | pass |
 | Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
 | Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,488 | 43,367 (3,535) | 24 | 42,295, 42% | 245.2, 490.7 | 47.1, 10.0 | 0 | equivalent | pass |
 
 The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues). The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%. One run had not ended when this round closed: link receive laid out whole (40,565 cells after synthesis, 47,232 after layout with 1,671 hold buffers, no DRC violation, setup slack 293.3 and 526.5 ps and hold slack 44.6 and 8.7 ps at the slow and fast corners, proofs from power-up and from the reset undecided after 1,200 s each, the two-step proof through the synthesized netlist running).
 
-The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer and link receive's window were laid out on their final RTL. The path manager and the flit store rows are of the RTL before the fix of the stale credit counts in the first `INIT_ACK` control flit, which changes both. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window and the path manager were laid out on their final RTL, the path manager with the fix of the stale credit counts in the first `INIT_ACK` control flit. The flit store row is of the RTL before that fix, which changes it. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
 
 ### Netlist simulation
 
