@@ -647,11 +647,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_flit_store``
      - PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
-     - 23,488, 43,367 (3,535)
+     - 23,444, 41,440 (3,717)
      - 24
-     - 42,295, 42%
-     - 245.2, 490.7
-     - 47.1, 10.0
+     - 42,238, 42%
+     - 328.3, 518.2
+     - 48.0, 7.4
      - 0
      - equivalent
      - pass
