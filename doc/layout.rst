@@ -112,7 +112,7 @@ utilization where its macros would not fit the default core.
    * - ``PLACE_PINS_ARGS``
      - flow default
      - The units whose port bits outnumber the pin places of the default
-       core (the path manager with 14,195, the escalation queue with 18,596
+       core (the path manager with 14,231, the escalation queue with 18,596
        and link transmit's frame buffer with 3,658) take a pin on every track
        and a core sized for the pins. The units with macro columns keep their
        pins off the right edge.

@@ -139,7 +139,7 @@ PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $
 PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) HOLD_SLACK_MARGIN=40
 
 # Units with more port bits than the default core's edges hold: pins on every
-# track of the pin layers, and a core sized for the pins (14,195 port bits of
+# track of the pin layers, and a core sized for the pins (14,231 port bits of
 # the path manager, 18,596 of the escalation queue)
 PNR_PINS_EVERY_TRACK := "PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_OPTIONS_tro_path_manager := CORE_UTILIZATION=8 $(PNR_PINS_EVERY_TRACK)
