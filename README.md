@@ -254,6 +254,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
+- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off. The soft flit check and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, so the proof says nothing of what the netlist gives there; that the soft flit check never reads words 6 and 7 of its payload buffers after the reset is asserted in simulation only, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have.
 - The whole block's netlist has not passed a gate-level test. `make gls` runs the top bench's smoke test on it, but the run needs up to about 9 GB of free memory, and each of five tries on the shared machine was stopped when the machine passed 20 GB in use, after the build and at most 2,000 cycles after reset (`gls:top_link:1` in `dv/known_failures`). No reduced top was simulated instead. The block elaborates at reduced sizes (`PATHS=2 BUNDLES=1 SOFT_DECODERS=1 STORE_SLOTS=64 REORDER_WINDOW=32 REPLAY_ENTRIES=4`), but the top bench cannot drive it. The bench takes every size from the fixed definitions of `rtl/tro_defs.vh`, instantiates the block at its default sizes, names the partners of all four bundles in its macros, and compiles tests that index all eight paths. It would take sizes that a define can set in the definitions file and the bench, the block's own uses of `TRO_PATHS` replaced by its parameter, the partner macros built from `BUNDLES`, the tests for more paths than the size has compiled out, and a synthesis unit at the reduced size.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
