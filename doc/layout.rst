@@ -112,7 +112,7 @@ utilization where its macros would not fit the default core.
    * - ``PLACE_PINS_ARGS``
      - flow default
      - The units whose port bits outnumber the pin places of the default
-       core (the path manager with 14,195, the escalation queue with 18,596
+       core (the path manager with 14,231, the escalation queue with 18,596
        and link transmit's frame buffer with 3,658) take a pin on every track
        and a core sized for the pins. The units with macro columns keep their
        pins off the right edge.
@@ -477,11 +477,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_lrx_window``
      - whole
-     - 3,490, 3,908 (81)
+     - 3,483, 3,905 (71)
      - 0
-     - 489, 44%
-     - 650.1, 972.0
-     - 42.2, 15.9
+     - 488, 44%
+     - 587.0, 649.0
+     - 40.2, 11.0
      - 0
      - equivalent
      - pass
@@ -595,6 +595,66 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_replay_buffer``
+     - whole
+     - 34,077, 42,175 (3,780)
+     - 2
+     - 10,666, 43%
+     - 250.9, 506.9
+     - 41.5, 6.4
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_multipath_sched``
+     - whole
+     - 6,805, 7,884 (132)
+     - 0
+     - 948, 44%
+     - 101.0, 410.7
+     - 11.7, 10.7
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_path_manager``
+     - whole
+     - 27,192, 30,742 (726)
+     - 0
+     - 3,472, 8%
+     - 228.3, 471.8
+     - 39.3, 13.2
+     - 0
+     - equivalent
+     - pass
+   * - ``tro_soft_rx``
+     - whole
+     - 32,258, 36,748 (738)
+     - 0
+     - 5,315, 43%
+     - 221.3, 475.6
+     - 27.7, 15.8
+     - 0
+     - equivalent, x of the RTL as any value
+     - pass
+   * - ``tro_switch_sched``
+     - PATHS=2 BUNDLES=1 SLOTS=64
+     - 9,504, 10,173 (126)
+     - 0
+     - 1,430, 42%
+     - 461.7, 627.8
+     - 19.4, 12.5
+     - 0
+     - equivalent, x of the RTL as any value
+     - pass
+   * - ``tro_flit_store``
+     - PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
+     - 23,444, 41,440 (3,717)
+     - 24
+     - 42,238, 42%
+     - 328.3, 518.2
+     - 48.0, 7.4
+     - 0
+     - equivalent
+     - pass
 
 
 The escalation queue is the unit that the port clock for each corner was
@@ -641,6 +701,27 @@ The hard decoder's escalation overflowed global routing at 25% utilization
 stopped). At 12% it passes, with hold aimed 40 ps past zero and the second
 repair on the global routes.
 
+The soft flit check and the switch scheduler at its reduced size read arrays
+past their ends. The soft flit check's two payload buffers are six-word RAMs
+read at a 3-bit word counter. The counter can pass word 5 after a flit, but no
+read is enabled there, so from the reset words 6 and 7 are never read (by our
+reading of the RTL, and the RAM checker asserts it in simulation). At
+``SLOTS=64`` and one bundle the switch scheduler still carries 9-bit slot and
+2-bit bundle numbers, so its links, queue tails, slot destinations and bundle
+pulses are read past their ends for slots and bundles that this size never
+has. At full size every such index fits its array exactly. The RTL gives x
+there, and the netlist may give any value. Both units are therefore proved
+with such an x taken as any value (``PNR_UNDEFINED_READS_`` in
+``pnr/units.mk``), like link receive's payload RAM. Both proofs held from any
+power-up state, in 11 s for the switch scheduler and 31 s for the soft flit
+check. On the same routed netlists we also ran the proof that has to match the
+x whatever it holds, and both ended undecided with no relation found between
+the registers: the switch scheduler after about 8.5 minutes with 22 registers
+of the RTL left without a partner, and the soft flit check after about 9
+minutes with 1,024 register inputs apart, as many as the read data bits of its
+two buffers. Last round both units had ended undecided in the same way, from
+power-up and from the reset.
+
 Units and sizes
 ---------------
 
@@ -666,11 +747,11 @@ counts below are those of synthesis at full size.
      - 8 macros each
    * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
      - whole
-     - 20,515, 10,497 and 34,314 cells
+     - 20,515, 10,497 and 34,077 cells
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
-     - 6,344 to 32,936 cells
+     - 6,805 to 32,258 cells
    * - ``tro_csr``
      - ``PATHS=2 BUNDLES=1``
      - 41,349 cells at full size
@@ -732,7 +813,7 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, 16 macros of the soft hold RAM's shape
    * - Link receive
      - ``tro_lrx_window``
-     - 3,490
+     - 3,483
      - whole
    * -
      - ``ram_1r1w_link`` (``tro_ram_1r1w``)

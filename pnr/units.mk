@@ -22,6 +22,21 @@ PNR_PARAMS_tro_csr := PATHS=2 BUNDLES=1
 PNR_PARAMS_tro_switch_sched := PATHS=2 BUNDLES=1 SLOTS=64
 PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 
+# At the reduced size the switch scheduler keeps its 9-bit slot numbers and
+# 2-bit bundle numbers, so its RTL reads the links, tails, slot destinations
+# and bundle pulses past their depth as x for slots and bundles that this size
+# never carries. The proof takes that x as any value: with the x to be matched
+# whatever it holds, it found no relation for 22 registers and ended
+# undecided, in this round and the last.
+PNR_UNDEFINED_READS_tro_switch_sched := 1
+
+# The soft flit check's two payload buffers are six-word RAMs read by a 3-bit
+# word counter, like link receive's below, so the proof takes the x of words 6
+# and 7 as any value too. With that x to be matched, the proof from power-up
+# ended undecided with no relation found between the registers, in this round
+# and the last, and so did every other proof of the last round.
+PNR_UNDEFINED_READS_tro_soft_rx := 1
+
 # Submodules of the units without size parameters. A unit of this kind
 # names its module (PNR_TOP_), file lists (PNR_LIST_) and the parameters of
 # its instance where they differ from the module's defaults.
@@ -124,7 +139,7 @@ PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $
 PNR_FLOW_OPTIONS_tro_rx_adapter := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 2" $(PNR_MACRO_COLUMNS) HOLD_SLACK_MARGIN=40
 
 # Units with more port bits than the default core's edges hold: pins on every
-# track of the pin layers, and a core sized for the pins (14,195 port bits of
+# track of the pin layers, and a core sized for the pins (14,231 port bits of
 # the path manager, 18,596 of the escalation queue)
 PNR_PINS_EVERY_TRACK := "PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks"
 PNR_FLOW_OPTIONS_tro_path_manager := CORE_UTILIZATION=8 $(PNR_PINS_EVERY_TRACK)

@@ -135,7 +135,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Hard decoder: engine | whole | 26,158 | 31,304 (1,115) | 0 | 3,825, 45% | 320.4, 797.8 | 26.6, 9.1 | 0 | equivalent | pass |
 | Hard decoder: pass buffer | `SLOTS=2` | 32,264 | 36,962 (857) | 0 | 5,214, 44% | 724.6, 995.8 | 28.6, 12.4 | 0 | equivalent | pass |
 | Hard decoder: escalation | whole | 14,838 | 35,484 (12,523) | 16 | 28,897, 13% | 298.0, 501.5 | 90.4, 9.9 | 0 | equivalent | pass |
-| Link receive: window | whole | 3,490 | 3,908 (81) | 0 | 489, 44% | 650.1, 972.0 | 42.2, 15.9 | 0 | equivalent | pass |
+| Link receive: window | whole | 3,483 | 3,905 (71) | 0 | 488, 44% | 587.0, 649.0 | 40.2, 11.0 | 0 | equivalent | pass |
 | Link receive: payload RAM | `WIDTH=512 DEPTH=6` | 12,868 | 14,999 (641) | 0 | 2,062, 44% | 649.1, 962.1 | 42.8, 10.4 | 0 | equivalent, x of the RTL as any value | pass |
 | Link transmit: frame buffer | whole | 9,546 | 16,630 (3,053) | 0 | 1,998, 35% | 898.3, 1083.9 | 42.3, 8.1 | 0 | equivalent | pass |
 | Link transmit: word CRC term | `DATA_W=512` | 2,890 | 3,469 (0) | 0 | 489, 46% | 92.4, 417.5 | 173.0, 74.4 | 0 | equivalent | pass |
@@ -147,10 +147,16 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Soft decoder: SISO candidates | whole | 12,179 | 14,996 (1,285) | 0 | 1,846, 46% | 631.6, 961.1 | 9.5, 9.0 | 0 | equivalent | pass |
 | Soft decoder: SISO choice | whole | 11,837 | 13,153 (336) | 0 | 1,575, 43% | 549.1, 927.2 | 9.8, 9.8 | 0 | equivalent | pass |
 | Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
+| Replay buffer | whole | 34,077 | 42,175 (3,780) | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
+| Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
+| Path manager | whole | 27,192 | 30,742 (726) | 0 | 3,472, 8% | 228.3, 471.8 | 39.3, 13.2 | 0 | equivalent | pass |
+| Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
+| Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
+| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,444 | 41,440 (3,717) | 24 | 42,238, 42% | 328.3, 518.2 | 48.0, 7.4 | 0 | equivalent | pass |
 
 The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues). The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%. One run had not ended when this round closed: link receive laid out whole (40,565 cells after synthesis, 47,232 after layout with 1,671 hold buffers, no DRC violation, setup slack 293.3 and 526.5 ps and hold slack 44.6 and 8.7 ps at the slow and fast corners, proofs from power-up and from the reset undecided after 1,200 s each, the two-step proof through the synthesized netlist running).
 
-Still to be laid out, by the same flow once their RTL changes land: the soft flit check (`tro_soft_rx`), the path manager, the switch scheduler (at `PATHS=2 BUNDLES=1 SLOTS=64`), the multipath scheduler, the replay buffer and the flit store (at its reduced size), each with `make build/pnr/UNIT.result` (two at a time at most, with `PNR_CORES=2`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is also run whole to cover its own; link transmit whole was not run for lack of time), and the top, which is covered unit by unit.
 
 ### Netlist simulation
 
@@ -230,7 +236,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
-- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-9), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. Its layout figures are from before the change. A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
+- Link receive's two frame buffers rely on the store's write grant deadline (a request raised by seven cycles after the writer's grant is granted by nine cycles after that grant, and any other within nine cycles of its request, in the unit interfaces) and on the PHY's bound on bursts (any k+1 consecutive blocks of a path span at least 9k-8 cycles, in the interface specification). The store used to serve writers round robin, which broke the deadline (design review, LF-9), and now serves them earliest deadline first. The flit store checker asserts the deadline for every writer, at the top as well, and the flit store proof checks it bounded, to depth 14 in the store with three writers (15 in `make formal-deep`) and in the write arbiter alone with nine; PDR did not close it in 20 minutes at nine writers. The deadline holds only while the store has a free slot, which the slot per writer outside the credit pool gives by the credit rule and no proof covers. With the change the store synthesizes with 15 ps of setup slack in the estimate and 9.3 ps in the timing report (`make build/synth/tro_flit_store.result`), against 22 ps and 13.5 ps for the round robin on the same machine, and its worst estimated path now runs from a write request through the write start into a reader's busy count. At the layout size it now passes layout with 328.3 ps of setup slack at the slow corner (`make build/pnr/tro_flit_store.result`). A grant nine cycles after every request, which the deadline does not allow, would overrun the buffers at the fifth back-to-back frame (`link_rx` seed 3, listed in `dv/known_failures`). The top bench sends blocks at the line rate, not faster.
 - The soft-path tests run at the line rate of 77.9% valid beats. With every beat valid, far above the PHY's rate, all 16 escalations of the overflow test overflowed. The soft patterns in `dv/tests/cases` were checked against the model on the model's random frames, not on the bench's frames; the block's counters confirm each outcome at run time.
 - `SOFT_STATUS.HALF_ITERATIONS` reads 0 after a block whose syndromes were all zero on arrival, where the register map gives 1 to 8. The hard decoder never escalates such a block, so this is not reachable at the ports.
 - The protocol models run to exhaustion only at small sizes (two new flits, one loss and one path down in the message model, one park in the power model, PSNs modulo 3 in the replay pipeline), and they order the link-state word changes more strictly than the specification does (see the protocol models document). None of them checks bounded progress, and the message model counts the change counter modulo 4.
@@ -248,6 +254,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The soft flit check, the path manager, the switch and multipath schedulers, the replay buffer and the flit store wait for their RTL changes and were not laid out this round, so the switch scheduler's and the soft flit check's undecided proofs of the previous round stay listed in `dv/known_failures` until they are run again. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off.
+- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off. The soft flit check and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, so the proof says nothing of what the netlist gives there; that the soft flit check never reads words 6 and 7 of its payload buffers after the reset is asserted in simulation only, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have.
 - The whole block's netlist has not passed a gate-level test. `make gls` runs the top bench's smoke test on it, but the run needs up to about 9 GB of free memory, and each of five tries on the shared machine was stopped when the machine passed 20 GB in use, after the build and at most 2,000 cycles after reset (`gls:top_link:1` in `dv/known_failures`). No reduced top was simulated instead. The block elaborates at reduced sizes (`PATHS=2 BUNDLES=1 SOFT_DECODERS=1 STORE_SLOTS=64 REORDER_WINDOW=32 REPLAY_ENTRIES=4`), but the top bench cannot drive it. The bench takes every size from the fixed definitions of `rtl/tro_defs.vh`, instantiates the block at its default sizes, names the partners of all four bundles in its macros, and compiles tests that index all eight paths. It would take sizes that a define can set in the definitions file and the bench, the block's own uses of `TRO_PATHS` replaced by its parameter, the partner macros built from `BUNDLES`, the tests for more paths than the size has compiled out, and a synthesis unit at the reduced size.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
