@@ -151,8 +151,7 @@ planned, and its status changes as the tests land.
      - runs outside CI
      - Hard decoder and datapath loop benches on their units' netlists, and
        the top bench's smoke test on the whole block's netlist, each from
-       unknown register and RAM values. The whole block's run has not
-       completed (see Known issues in the README).
+       unknown register and RAM values. All three pass.
    * - Mutation table
      - runs
      - Rows of the common cells, adapter, encoder, hard decoder, register

@@ -160,15 +160,15 @@ The soft flit check, the switch scheduler, the multipath scheduler, the replay b
 
 ### Netlist simulation
 
-`make gls` runs benches on synthesized netlists from unknown register and RAM values, and checks that every control output is known once reset has ended and every field while its valid is high. The top bench runs its smoke test (seed 1) on the whole block's netlist, whose control outputs are `m_tx_valid`, `phy_pwr_req`, `s_apb_pready`, `s_apb_pslverr` and `irq`. The rows below were run this round with `make build/gls/BENCH/SEED.result`, the top one on the netlist of `make synth` (unit `tro_top`) made from the tree at the start of this round and given as `GLS_NETLIST_tro_top`.
+`make gls` runs benches on synthesized netlists from unknown register and RAM values, and checks that every control output is known once reset has ended and every field while its valid is high. The top bench runs its smoke test (seed 1) on the whole block's netlist, whose control outputs are `m_tx_valid`, `phy_pwr_req`, `s_apb_pready`, `s_apb_pslverr` and `irq`. The rows below were run this round with `make build/gls/BENCH/SEED.result`, the top one on the netlist of `make synth` (unit `tro_top`) of the RTL as committed, given as `GLS_NETLIST_tro_top`.
 
 | Bench, seed | Netlists | Result | Build | Simulation | Memory |
 |---|---|---|---|---|---|
 | `hard_decoder` 1 | receive adapter, hard decoder | pass: 38,988 bench checks, 18,454 cycles after reset with no unknown control output, 3,096 adapter beats and 17,086 decoder transfers with known fields | about 1 s | 11 s in all | 363 MB |
 | `datapath_loop` 1 | encoder, receive adapter, hard decoder | pass: 395,145 bench checks, 89,350 cycles after reset with no unknown control output, 85,948 encoder, 46,146 adapter and 56,840 decoder transfers with known fields | about 2 s | 32 s in all | 494 MB |
-| `top_link` 1 | whole block, 3,346,707 cells and 432 macros | not completed: stopped each time on the machine's memory | 26 to 34 s | 50 to 70 cycles a second over the first 2,000 cycles after reset, while the links came up | 4.4 GB, and a second process of about 4 GB from about the 1,000th cycle |
+| `top_link` 1 | whole block, 3,368,168 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | about 30 s | 119 s in all | 4.9 GB at the peak |
 
-The smoke test runs a little over 6,100 cycles in the RTL (links up at cycle 2,109, then 4,000 cycles of traffic and the drain), so at that speed the whole-block run would take a few minutes. It needs up to about 9 GB of free memory, though. The machine was shared and had 9 to 13 GB free when the tries started, and a run was stopped before the machine passed 20 GB in use, so all five tries ended before 3,000 cycles after reset (see Known issues). In the last one the machine went from 10.4 to 20.6 GB in use within 66 s of the start, while the two processes held 8.9 GB resident together, part of it shared.
+Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The passing run had about 15 GB free when it started.
 
 ## Building and testing
 
@@ -255,5 +255,4 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
 - Layout is partial. The hard decoder, link receive, link transmit and the soft decoder are laid out by their submodules; the soft decoder's array (155,834 cells of flops, no submodule, no size parameter) is not laid out, and neither is the logic of these units outside their submodules, except in the whole run of link receive, whose proof had not ended (undecided from power-up and from the reset). It is listed in `dv/known_failures`. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`). Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. Equivalence and netlist simulation (`make eq`, `make gls`) have not been rerun on the changed units, no netlist of the whole block or of a reduced top has been simulated, and the clock gate's equivalence proof runs with the glitch rule off. The soft flit check and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, so the proof says nothing of what the netlist gives there; that the soft flit check never reads words 6 and 7 of its payload buffers after the reset is asserted in simulation only, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have.
-- The whole block's netlist has not passed a gate-level test. `make gls` runs the top bench's smoke test on it, but the run needs up to about 9 GB of free memory, and each of five tries on the shared machine was stopped when the machine passed 20 GB in use, after the build and at most 2,000 cycles after reset (`gls:top_link:1` in `dv/known_failures`). No reduced top was simulated instead. The block elaborates at reduced sizes (`PATHS=2 BUNDLES=1 SOFT_DECODERS=1 STORE_SLOTS=64 REORDER_WINDOW=32 REPLAY_ENTRIES=4`), but the top bench cannot drive it. The bench takes every size from the fixed definitions of `rtl/tro_defs.vh`, instantiates the block at its default sizes, names the partners of all four bundles in its macros, and compiles tests that index all eight paths. It would take sizes that a define can set in the definitions file and the bench, the block's own uses of `TRO_PATHS` replaced by its parameter, the partner macros built from `BUNDLES`, the tests for more paths than the size has compiled out, and a synthesis unit at the reduced size.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
