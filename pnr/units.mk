@@ -63,6 +63,9 @@ PNR_PARAMS_ram_1r1w_link := WIDTH=512 DEPTH=6 ADDR_W=3
 # which link receive never asks for. The proof takes that x as any value: with
 # the x to be matched whatever it holds, it ended undecided.
 PNR_UNDEFINED_READS_ram_1r1w_link := 1
+# Link receive whole holds the same two RAMs, so its proof takes their x the
+# same way; both proofs that had to match it ended undecided.
+PNR_UNDEFINED_READS_tro_link_rx := 1
 
 # Link transmit: the three frame buffers and the CRC terms of a stored or
 # replayed word, of the fixed fields and of the trailer
