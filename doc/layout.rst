@@ -495,6 +495,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent, x of the RTL as any value
      - pass
+   * - ``tro_link_rx``
+     - whole
+     - 40,534, 47,441 (1,683)
+     - 0
+     - 6,581, 44%
+     - 345.7, 554.3
+     - 45.7, 9.4
+     - 0
+     - equivalent, x of the RTL as any value
+     - pass
    * - ``tro_ltx_buffer``
      - whole
      - 9,546, 16,630 (3,053)
@@ -688,13 +698,11 @@ RTL's x taken as any value, because at six words its RTL reads words 6 and 7
 of the 3-bit address as x, which link receive never asks for. With the x to
 be matched whatever it holds, the proof ended undecided.
 
-One run had not ended when this round closed, and it is listed in
-``dv/known_failures``. Link receive laid out whole (40,565 cells after
-synthesis, 47,232 after layout with 1,671 hold buffers) routed with no DRC
-violation, 293.3 ps and 526.5 ps of setup slack and 44.6 ps and 8.7 ps of hold
-slack at the slow and fast corners, but its proofs from power-up and from the
-reset ended undecided after 1,200 s each, and the two-step proof through the
-synthesized netlist was still running.
+Link receive is also laid out whole, to cover its own logic outside the
+submodules. Its first run routed clean and met timing, but its proofs from
+power-up and from the reset ended undecided after 1,200 s each, because it
+holds the two payload RAMs that read x past their depth. Proved with that x
+taken as any value, as the RAM alone is, the second run passes.
 
 The hard decoder's escalation overflowed global routing at 25% utilization
 (171,376 tracks short at the 12th of 30 extra iterations, where the run was
