@@ -63,7 +63,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Flit store formal proof at 16 slots and a window of 4, with initialization and timeout inputs free | proved | slot range unbounded (`prove`); ownership, release once and in order, no release of a freed slot or of a window older than the bundle's last initialization or timeout, no duplicate, nothing lost, outcome table, progress within 8 cycles and the write grant deadline bounded at depth 14 (`bounded`, `make formal`) and 15 (`deep`, `make formal-deep`); the write grant deadline at nine writers bounded at depth 14 (`write`, `make formal`) | `make formal`, `make formal-deep` |
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles, a port's mark in the data entry within 3 cycles, a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`), not closed unbounded; depth 11 reaches the whole 3-cycle mark lag but not the 14-cycle bound. Replay offers: a marked entry offered after at most 3 offers of other entries, and within 10 cycles while every request is granted within 2, proved unbounded by PDR, each bound met exactly by the cover task in steps 12 and 15 from reset (`tro_replay_buffer_fair`, `make formal`) | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
-| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10 and M16 left the table because their lines are gone, and M33, M34 and M35 were drawn in their place | `make mutants` |
+| Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10, M15 and M16 left the table because their lines are gone, and M33 to M36 were drawn in their place | `make mutants` |
 | Line and branch coverage | 90% each | lines 99.1% (4,277 of 4,315), branches 98.8% (1,430 of 1,448), over 118 Verilator runs of 15 benches, by unit below; 314 of 319 covergroup bins hit, the other five listed in `dv/coverage_gaps` with their reasons | `make coverage` |
 
 Coverage by unit, from the same `make coverage` run (files with no process, such as the CRC-32 cells, are not counted; see Known issues):
