@@ -1280,8 +1280,11 @@ answering, or running when it is neither.
    * - Answering
      - ``INIT_ACK`` is set in the control flits of the bundle. Answering
        ends when a hard-decoded flit of the bundle arrives with ``INIT``
-       clear, and a guard of 1,024 cycles starts. Answering also ends,
-       without a guard, when every path of the bundle is DOWN.
+       clear, or a hard-decoded data flit arrives whatever its ``INIT``, and
+       a guard of 1,024 cycles starts. The partner sends data only once it
+       has seen ``INIT_ACK``, but its word keeps ``INIT`` for the 16 cycles
+       of the hold, so its first data flits can still show it. Answering
+       also ends, without a guard, when every path of the bundle is DOWN.
    * - Guard
      - ``INIT`` words are ignored for the bundle. Words sent before the
        partner stopped requesting can still arrive on other paths, and must

@@ -106,7 +106,7 @@ The path manager drives these signals for every path, from registers. The one ex
    * - ``rx_enable``, ``rx_epoch``
      - ``rx_enable`` rises when the end accepts the partner's restart request, with ``rx_epoch`` the partner's new epoch, and falls with DOWN or STANDBY. While it is low no PSN is marked and no ACK record, credit or receive health is passed on.
    * - ``bundle_running``
-     - The bundle of the path is running (neither requesting nor answering). In the cycle in which link receive offers the link-state word that ends answering, the manager already shows the bundle running, so that flit's data is kept.
+     - The bundle of the path is running (neither requesting nor answering). In the cycle in which link receive offers the flit that ends answering (a word with ``INIT`` clear, or any data flit), the manager already shows the bundle running, so that flit's data is kept.
    * - ``path_flush``
      - One-cycle pulse when the path's bundle is initialized or times out. The replay buffer frees every data entry of the path and drops every mark.
 
