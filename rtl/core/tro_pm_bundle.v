@@ -72,6 +72,7 @@ module tro_pm_bundle #(
       wire any_pending = |(member & pending);
       wire init_seen = |(member & ls_valid & word_init);
       wire clear_seen = |(member & ls_valid & ~word_init);
+      wire data_seen = |(member & ls_valid & ~ctl_valid);
       wire init_ack_seen = |(member & ctl_valid & ctl_init_ack);
 
       reg requesting_reg;
@@ -88,7 +89,11 @@ module tro_pm_bundle #(
 
       wire guarded = guard_reg != {GUARD_W{1'b0}};
       wire initialize = init_seen && !answering_reg && !guarded && !any_pending;
-      wire answer_end = answering_reg && !initialize && (clear_seen || all_down);
+      // The partner sends data only after it has seen INIT_ACK, but its word
+      // can still show INIT for the hold time, so a data flit also ends
+      // answering. Otherwise that live flit would be dropped as stale.
+      wire flit_end = clear_seen || data_seen;
+      wire answer_end = answering_reg && !initialize && (flit_end || all_down);
       wire timeout = !any_usable && !any_waking && !timed_out_reg
                 && timer_reg >= cfg_bundle_timeout;
 
@@ -119,7 +124,7 @@ module tro_pm_bundle #(
           end
 
           // The guard runs only after answering ends on a flit
-          if (answer_end && clear_seen) begin
+          if (answer_end && flit_end) begin
             guard_reg <= GUARD_CYCLES[GUARD_W-1:0];
           end else if (guarded) begin
             guard_reg <= guard_reg - 1'b1;
