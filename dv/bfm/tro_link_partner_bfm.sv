@@ -1390,7 +1390,8 @@ module tro_link_partner_bfm
   endtask
 
   // Link-state word of a flit of the current epoch
-  task automatic take_link_state(input int p, input logic [`TRO_LINK_STATE_W-1:0] word);
+  task automatic take_link_state(input int p, input logic [`TRO_LINK_STATE_W-1:0] word,
+                                 input bit data);
     int own;
     bit carried_restart;
     logic [`TRO_LS_COUNTER_W-1:0] counter;
@@ -1423,7 +1424,8 @@ module tro_link_partner_bfm
     if (word[`TRO_LS_INIT] && !answering && cycle >= guard_until) begin
       initialize_bundle();
       answering = 1'b1;
-    end else if (answering && !word[`TRO_LS_INIT]) begin
+    end else if (answering && (!word[`TRO_LS_INIT] || data)) begin
+      // A data flit ends answering even while its word still holds INIT
       answering   = 1'b0;
       guard_until = cycle + longint'(INIT_GUARD);
     end
@@ -1591,7 +1593,7 @@ module tro_link_partner_bfm
         (!ls_newest_valid || counter == ls_newest || counter_newer(counter, ls_newest));
 
     // Link-state word, then the piggybacked record and credit
-    take_link_state(p, word);
+    take_link_state(p, word, !control);
     queue_record(int'(h.ack_path), h.ack_epoch, h.ack_base, h.ack_nak,
                  WINDOW'(h.ack_map) << (`TRO_ACK_MAP_W * h.ack_chunk),
                  WINDOW'({`TRO_ACK_MAP_W{1'b1}}) << (`TRO_ACK_MAP_W * h.ack_chunk));
