@@ -587,12 +587,20 @@ Later findings
        zeroing that follows, so link transmit, which builds a control flit
        from the control info and the counts of one cycle, sends
        ``INIT_ACK`` only with counts granted after the initialization (unit
-       interfaces, Flit store).
+       interfaces, Flit store). The later ``INIT_ACK`` showed that the
+       partner's first data flits can still carry ``INIT`` in a word held
+       for its 16 cycles. Answering took them as stale data, dropped them
+       and marked their PSNs, so the bundle's reorder window waited for
+       BSN 0 of VC 0 for ever. A hard-decoded data flit now ends answering
+       like a word with ``INIT`` clear, and is kept (interface
+       specification, Bundle initialization exchange).
      - ``top_link`` seed 81 in the simulator, through the partner model's
        credit check, and on every top seed the top checker's assertion that
        ``INIT_ACK`` reaches link transmit only after the zeroing. The
        store's checker asserts the zeroed counts after each pulse, in the
-       ``flit_store`` bench as well.
+       ``flit_store`` bench as well. ``top_link`` seed 63 (test
+       ``init_ack_cleared``) covers the data flit that ends answering with
+       ``INIT`` still set, through the scoreboard's delivery check.
    * - LF-15
      - Full-size synthesis of the whole block (``make synth``, unit
        ``tro_top``) missed the clock by 15.8 ps in its timing report at 39
