@@ -1308,7 +1308,11 @@ assertions over every data entry, with all eight record and event ports, and
 they run in the replay buffer bench (32 and 4 entries) and in the top bench.
 There a wait for a replay request is not counted after a request has waited
 more than 2 cycles for its grant, and the bound in offers is
-``REPLAY_ENTRIES`` - 1 (31 at full size).
+``REPLAY_ENTRIES`` - 1 (31 at full size). A free report may wait behind
+the reports of the other entries, so the checker's report bound is
+``REPLAY_ENTRIES`` + 2 cycles (34 at full size) where the proof at 4 entries
+uses 8, and ``a_report_idle`` adds that the report port is idle for at most
+2 cycles while a report waits.
 
 Gate-level tests
 ----------------

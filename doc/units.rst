@@ -189,6 +189,8 @@ The replay buffer owns the path's data RAM. Copies are written in the cycle they
 
 A marked entry raises ``m_replay_req`` with its reference and descriptor, held until ``m_replay_grant``. The grant comes in the cycle a link transmit takes the replay. The entry is then in flight again and is not requested until it is marked again. ``m_replay_req`` is low in the cycle after a grant and shows the next marked entry from the cycle after that, chosen in round robin from the entry of the last request (interface specification, Replay buffer). The entry of ``m_replay_ref`` stays at the last request while ``m_replay_req`` is low. A mark takes effect in the data entry two cycles after the mark event or the timer expiry that makes it, and four cycles after the ACK record or ``path_down`` that makes it, so with every request granted within two cycles a marked entry is requested within 10 cycles at 4 entries and within 94 at 32 (1 plus 3 for each other entry). ``m_free_valid`` pulses with the descriptor of every data entry freed by an ACK.
 
+The free report port gives one report a cycle, lowest entry first. An entry that a new flit takes while its report still waits is reported in that cycle instead, because its descriptor is overwritten. A free by an ACK event is reported three cycles after the event, plus one cycle for each report given before it, so apart from those three cycles the port is never idle while a report waits. An entry is freed again only after a new flit has been sent in it and ACKed, which takes far longer than the wait, so a report waits behind each other entry at most once. At 32 entries a free is therefore reported within 34 cycles of its ACK event, and at 4 entries within 6. For example, when one ACK frees entries 3 to 12 together, entry 12 is reported in the tenth cycle of the run, 12 cycles after the event.
+
 A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. ``PSN_LOW`` then moves to ``next_psn``, and the PSN numbering goes on, so the partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit.
 
 ``room_new`` is high when a data entry is free and at least two PSN entries are free. A data entry whose read for another path is granted in that cycle does not count as free. ``room_replay`` is high when a PSN entry is free. Both are formed late in the cycle, from ``next_psn``, so the multipath scheduler registers them (below). ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.

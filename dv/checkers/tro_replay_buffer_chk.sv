@@ -321,7 +321,10 @@ module tro_replay_buffer_chk #(
   localparam int Paths = `TRO_PATHS;
   localparam int GrantWaitMax = 1;
   localparam int ReplayBound = 5 + 3 * (ENTRIES - 1);
-  localparam int ReportBound = 8;
+  // One report a cycle, lowest entry first, so a free waits up to two
+  // cycles in the pipeline and one cycle for each other entry reported first
+  localparam int ReportIdle = 3;
+  localparam int ReportBound = ENTRIES + 2;
 
   logic              model_live             [ENTRIES];
   logic [  GenW-1:0] model_gen              [ENTRIES];
@@ -337,6 +340,7 @@ module tro_replay_buffer_chk #(
   logic [`TRO_DESC_W-1:0] report_desc       [ENTRIES];
   int                mark_wait              [ENTRIES];
   int                report_wait            [ENTRIES];
+  int                report_idle            [ENTRIES];
   logic [       2:0] restart_seen;
   int                grant_wait;
 
@@ -458,6 +462,7 @@ module tro_replay_buffer_chk #(
         report_due[entry] <= 1'b0;
         mark_wait[entry] <= 0;
         report_wait[entry] <= 0;
+        report_idle[entry] <= 0;
       end
     end else begin
       restart_seen <= {restart_seen[1:0], restart || path_down};
@@ -561,6 +566,12 @@ module tro_replay_buffer_chk #(
           report_wait[entry] <= 0;
         end else begin
           report_wait[entry] <= report_wait[entry] + 1;
+        end
+        if (!(free_due[entry] || report_due[entry]) || report_live_hit[entry] ||
+            report_owed_hit[entry] || flush) begin
+          report_idle[entry] <= 0;
+        end else if (!m_free_valid) begin
+          report_idle[entry] <= report_idle[entry] + 1;
         end
       end
     end
@@ -672,6 +683,10 @@ module tro_replay_buffer_chk #(
     assert property (@(posedge clk) rst_n |-> report_wait[entry] < ReportBound)
     else $error("tro_replay_buffer: free of entry %0d unreported for %0d cycles", entry,
                 report_wait[entry]);
+
+    a_report_idle :
+    assert property (@(posedge clk) rst_n |-> report_idle[entry] < ReportIdle)
+    else $error("tro_replay_buffer: free of entry %0d unreported with the report port idle", entry);
   end
 
 endmodule
