@@ -681,3 +681,23 @@ Later findings
        ``make regress``, and CI runs every check but the Verilator builds
        at a lower priority.
      - The fresh-clone CI run given in the README
+   * - LF-21
+     - A fresh-clone CI run failed ``top_link`` seed 106 in Verilator. The
+       replay buffer checker flagged a free of entry 10 on path 3 reported
+       9 cycles after its ACK event, over its bound of 8, while the bench
+       passed every check. The report port gives one report a cycle, lowest
+       entry first, so a free waits behind every lower entry freed with it.
+       The bound of 8 came from the proof at 4 entries and was kept at 32,
+       and no bound on the report was specified.
+     - Checker stricter than the specification. No loss, and no effect on
+       the design.
+     - The report order and latency are stated (unit interfaces, Replay
+       buffer): three cycles after the ACK event, plus one cycle for each
+       report given first, so 34 cycles at 32 entries. The checker takes
+       ``REPLAY_ENTRIES`` + 2 as its bound, and ``a_report_idle`` adds that
+       the port is idle for at most 2 cycles while a report waits. The RTL
+       is unchanged.
+     - ``top_link`` seed 106 in Verilator and the simulator, the
+       ``replay_buffer`` bench's seeds (``a_report_idle`` fails with its
+       bound lowered to 2, and on a copy of the RTL that reports every
+       other cycle)
