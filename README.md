@@ -203,28 +203,9 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps the tasks of the bench, the link partners and the latency monitor out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it. Only the code that runs every cycle is compiled with -O1. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-The last run from a fresh clone, with an empty HOME, on eight cores and on the tree just before the last documentation and known-failure changes, passed all six targets: 684 checks passed and none failed, with the two listed `link_rx` seed 3 runs reported apart (formal 8, mutants 30, lint 115, test 350, elab 24, coverage 157). It took 54 min 39 s of wall clock, against the aim of half an hour, while a whole-block synthesis ran beside it. The top bench's Verilator build took 29.5 minutes of that (45 minutes of processor time), and the mixed random seeds in the simulator and the top mutants' seeds fill most of the rest.
+The last run from a fresh clone, with an empty HOME, on eight cores, took 54 min 32 s of wall clock, against the aim of half an hour, while layouts and the other engineers' runs shared the machine (load average about 20). It counted 699 checks passed and 4 failed (formal 12, mutants 30, lint 118 and elab 24 passed; test 355 passed and 3 failed; coverage 160 passed and 1 failed), with the two listed `link_rx` seed 3 runs reported apart. The failures were top seed 63 in both simulators (a hang after a second partner reset, design review LF-14), mixed seed 106 in Verilator (a checker bound stricter than the specification, LF-21) and a covergroup bin of the partner loop bench that none of its seeds hit any more. All three are fixed on this tree: seeds 63 and 106 pass in the simulator and 106 in Verilator, and partner loop seeds 7 and 19 hit the bin in Verilator. The whole CI has not been run again since those fixes. Lines reached 99.2% and branches 98.9% over 122 Verilator runs of 15 benches.
 
-CI has not been run as a whole since the top bench's Verilator build and the mixed seeds were changed. Their parts were measured one at a time on the same eight cores while other work ran on them (load average 15 to 30), so processor time is the figure to compare, and wall clock is given only as it was seen. Both builds are the coverage build of `make test`, through `scripts/run_bench build`.
-
-| Part | Before the change | After it |
-|---|---|---|
-| Top bench's Verilator build, processor time | 1,771 s | 1,582 s |
-| Verilation of the top, on one thread, within that | 205 s | 235 s |
-| Generated C++ | 293 MB in 380 files, the largest 8.1 MB (one function of 7.5 MB, a link partner's clocked block) | 281 MB in 382 files, the largest 6.0 MB (the soft decoder's coverage set-up, now compiled without optimization); the longest function 4.1 MB (the latency monitor's clocked block) |
-| Longest compile of one file, processor time | 44 s (the coverage set-up at -O1) | not timed alone |
-| Wall clock seen for the build | 23.0 min on 3 jobs | 27.0 min on 2 jobs |
-| Mixed seed 100 at full length in Verilator | 34,200 cycles in 154.8 s | the same 34,200 cycles in 155.5 s |
-| Mixed seed 100 in Verilator, as `make test` runs it | 34,200 cycles in 154.8 s | 20,946 cycles in 103.3 s (short) |
-| Mixed seed 100 in the simulator | 32,086 cycles in 202 s (full length, `make regress`) | 19,646 cycles in 165 s (short, `make test`) |
-
-Short, as `make test` runs them, seeds 101 and 102 passed in the simulator in 159 s and 132 s (19,919 and 19,014 cycles), and seeds 100 to 107 passed in Verilator in 74 s to 111 s (18,551 to 22,938 cycles). Seeds 103 to 107 were not run short in the simulator. A short run draws the details of its events differently from the long run of its seed, so its covergroup bins can differ. From their logs, the eight short Verilator runs began every event with both uniform and bursty traffic and took the path down in all four ways, so they reach every bin of `mixed_cg`; `make coverage` itself was not run.
-
-A build with files split four times finer (1,046 files) took 1,948 s, because each file costs about 0.8 s of compiler start-up, so the split was left at its default. On eight free cores the build needs about 7 minutes before and after the change: the verilation of about 4 minutes on one thread, then about 1,300 s of compile over eight jobs and the link. The 29.5 minutes of the last run are therefore the build's share of cores beside the other checks (about 1.5 cores), not a serial step.
-
-The top mutants (`make mutants MUTANT_IDS="M22 M23 M24 M25 M26 M27 M28 M29 M30 M31 M32"`, two at a time) were all killed, in 21.1 minutes and 1,840 s of processor time. The unchanged design's nine seeds took 530 s of that. Seed 1 killed M22, M23, M24, M26, M27 and M28, seed 4 killed M25, M29 and M30, and seed 46 killed M31 and M32, which first ran seeds 1, 4, 11, 21, 25 and 43 (about 330 s each). Seeds 46, 43 and 47 now come right after seeds 1 and 4 in `mutant_seeds`, and every seed stays. Run again in that order (`make mutants MUTANT_IDS="M31 M32"`), M31 and M32 were killed by seed 46 after seeds 1 and 4, in about 140 s each.
-
-From these parts we estimate the next CI run at about 50 minutes, still over the aim: the build's 11% less processor time at the same share of cores gives about 3 minutes, and the short mixed seeds and the reordered mutant seeds save about 18 minutes of processor time, about 2 minutes of wall clock on eight busy cores. This is an estimate from the parts, not a measured run.
+The top bench's Verilator build needs about 7 minutes on eight free cores: about 4 minutes of verilation on one thread, then about 1,300 s of compile over eight jobs and the link. In CI it competes with the simulator runs, so CI now starts every check at a lower priority and gives the Verilator builds theirs back. The mixed random seeds run a short window in `make test`, with every event and check of the full run, and at full length in `make regress`. In the simulator seed 100 ran 19,646 cycles in 165 s short and 32,086 cycles in 202 s at full length.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -251,7 +232,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
-- CI took 54 min 39 s in its last run from a fresh clone on eight cores, against the aim of half an hour, and from the parts measured since we estimate about 50 minutes (see Building and testing). The top bench's Verilator build needs about 7 minutes on eight free cores, but beside the other checks it got about 1.5 cores and took about half an hour. Giving the build the cores first, for example by starting the other checks at a lower priority while it runs, was not tried. The limits on a run's wall clock are generous because of that sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI took 54 min 32 s from a fresh clone on eight cores in its last run, against the aim of half an hour, on a machine shared with layouts and other runs; the run before this round's changes took 54 min 39 s. The build priority of CI was added after that run and has not been measured. The limits on a run's wall clock are generous because of the sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - The top's RTL file holds about 880 lines of logic, above the house limit of about 600, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
