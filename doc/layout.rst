@@ -627,11 +627,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_path_manager``
      - whole
-     - 27,192, 30,742 (726)
+     - 27,266, 30,799 (718)
      - 0
      - 3,472, 8%
-     - 228.3, 471.8
-     - 39.3, 13.2
+     - 195.4, 442.5
+     - 36.8, 11.1
      - 0
      - equivalent
      - pass

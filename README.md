@@ -106,7 +106,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Flit store (changed: credit zeroing reported to the path manager) | 219,448 | 24 | 96,330 | 7 ps (15 ps on the tree before) | 25.4 ps (9.3 ps on the tree before) |
 | Switch scheduler (changed) | 79,029 | 0 | 10,519 | 49 ps (20 ps before the change) | 147.4 ps (44.6 ps before) |
 | Multipath scheduler (changed) | 6,805 | 0 | 859 | 6 ps (15 ps before the change) | 55.6 ps (4.6 ps before) |
-| Path manager (changed: `INIT_ACK` after the credit zeroing) | 27,192 | 0 | 3,294 | 2 ps (7 ps on the tree before) | 1.6 ps (32.3 ps on the tree before) |
+| Path manager (changed: link-state words as successor lists, `INIT_ACK` after the credit zeroing, a data flit ends answering) | 27,266 | 0 | 3,296 | 18 ps (12 ps at the start of the round) | 19.9 ps (15.1 ps at the start of the round) |
 | Register block (changed) | 41,349 | 0 | 5,015 | 100 ps | 181 ps |
 
 The 432 macros of the block are the deskew buffers (eight 128x64 register files for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two 256x256 a path, 16) and the escalation queue (eight 64x256).
@@ -152,14 +152,14 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
 | Replay buffer | whole | 34,077 | 42,175 (3,780) | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
 | Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
-| Path manager | whole | 27,192 | 30,742 (726) | 0 | 3,472, 8% | 228.3, 471.8 | 39.3, 13.2 | 0 | equivalent | pass |
+| Path manager | whole | 27,266 | 30,799 (718) | 0 | 3,472, 8% | 195.4, 442.5 | 36.8, 11.1 | 0 | equivalent | pass |
 | Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
 | Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,444 | 41,440 (3,717) | 24 | 42,238, 42% | 328.3, 518.2 | 48.0, 7.4 | 0 | equivalent | pass |
 
 The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues). The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%. Link receive is also laid out whole, for its own logic outside the submodules. Its first run met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes.
 
-The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is laid out whole as well and passes; link transmit whole, 62,095 cells, was not run), and the top, which is covered unit by unit.
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, and the path manager again with a data flit ending answering. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is laid out whole as well and passes; link transmit whole, 62,095 cells, was not run), and the top, which is covered unit by unit.
 
 ### Netlist simulation
 
