@@ -19,7 +19,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out. Layout does not pass for every part of the block: the parts that do not, and the other open cases, are listed under Known issues.
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block meets 533 MHz at full size in synthesis, and the top bench's smoke test passes on the whole block's netlist from unknown values.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of this round but misses by 10.8 ps in the last one, and the top bench's smoke test passes on the whole block's netlist from unknown values.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -89,11 +89,11 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size three times this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, TNS 0. The last run, on the RTL as committed (with `INIT_ACK` after the credit zeroing), meets it with 89 ps and 22.5 ps, TNS 0, and is the row below. Hold at the fast corner is -21.5 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size four times this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, and with `INIT_ACK` after the credit zeroing with 89 ps and 22.5 ps, TNS 0 both times. The last run, on the RTL as committed (a data flit also ends answering, a change of a few gates in the path manager), has 75 ps in the estimate but misses by 10.8 ps in the report (TNS -20.5 ps, four endpoints), all on one path inside a replay buffer's window, from its timer to the replay marks of its PSN entries (`local_mark_hit`), a path that did not change since the runs that met the clock. That run is the row below. Runs of nearly the same RTL thus spread by some 35 ps in the report, and the margin of the whole block is within that spread. Hold at the fast corner is -21.5 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size | 3,368,168 | 432 | 860,412 | 89 ps | 22.5 ps, TNS 0 (worst endpoints the path manager's newest link-state word and partner view, from its registered path positions); 51 ps and -52.9 ps at the start of the round |
+| Whole block, full size | 3,365,768 | 432 | 860,337 | 75 ps | -10.8 ps, TNS -20.5 ps (a replay buffer window's timer into its replay marks); 22.5 ps and 25.6 ps, TNS 0, in the two runs before on nearly the same RTL, and -52.9 ps at the start of the round |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
@@ -212,7 +212,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed.
-- The whole block meets 533 MHz at full size only before layout: 89 ps in synthesis's estimate and 22.5 ps in the timing report (`make synth`, unit `tro_top`), with -21.5 ps of hold at the fast corner before the clock tree. It is far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the timing of the paths between units rests on the unit port budget of the layout flow document. Two runs of this round, on trees a few changes apart, gave 22.5 ps and 25.6 ps in the report, so the margin is about that of the noise between runs.
+- Full-size timing is not closed in the last run. The whole block on the RTL as committed has 75 ps in synthesis's estimate but misses 533 MHz by 10.8 ps in the timing report (TNS -20.5 ps, `make synth`, unit `tro_top`), on one path inside a replay buffer's window, from its timer register to the replay marks of its PSN entries. Two runs of nearly the same RTL earlier in the round met the clock with 25.6 ps and 22.5 ps (TNS 0), and that path did not change in between, so the spread between runs is about as large as the margin. This is the third round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps at the start of this round), and the miss stays listed with the last figure and the best one. The replay buffer alone has 66 ps in the estimate and 42.5 ps in the report. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the paths between units rest on the unit port budget of the layout flow document. Hold is -21.5 ps at the fast corner before the clock tree.
 - The path manager alone has 18 ps of setup slack in synthesis's layout estimate and 19.9 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 2 ps and 1.6 ps before a data flit was made to end answering, 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
