@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out. Layout does not pass for every part of the block: the parts that do not, and the other open cases, are listed under Known issues.
+This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out. It does not pass every sign-off check: the last full-size synthesis misses 533 MHz by 10.8 ps in its timing report, and layout does not pass for every part of the block. These and the other open cases are listed under Known issues.
 
 Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of this round but misses by 10.8 ps in the last one, and the top bench's smoke test passes on the whole block's netlist from unknown values.
 
