@@ -169,9 +169,9 @@ The soft flit check, the switch scheduler, the multipath scheduler, the replay b
 |---|---|---|---|---|---|
 | `hard_decoder` 1 | receive adapter, hard decoder | pass: 38,988 bench checks, 18,454 cycles after reset with no unknown control output, 3,096 adapter beats and 17,086 decoder transfers with known fields | about 1 s | 11 s in all | 363 MB |
 | `datapath_loop` 1 | encoder, receive adapter, hard decoder | pass: 395,145 bench checks, 89,350 cycles after reset with no unknown control output, 85,948 encoder, 46,146 adapter and 56,840 decoder transfers with known fields | about 2 s | 32 s in all | 494 MB |
-| `top_link` 1 | whole block, 3,368,168 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | about 30 s | 119 s in all | 4.9 GB at the peak |
+| `top_link` 1 | whole block, 3,365,768 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | about 30 s | 65 s in all | 5.6 GB at the peak |
 
-Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The passing run had about 15 GB free when it started.
+Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The netlist of the run before the last RTL change passed the same way (3,368,168 cells, 119 s).
 
 ## Building and testing
 
