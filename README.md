@@ -49,7 +49,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
 | Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
-| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 100.0% and bundle 1 97.9% of their payload capacity in the uniform window (98.96% together), 100.0% and 97.2% in the bursty one (98.59%), none lost; at most 65 unused credits on one VC (bound 99 of the interface specification) | `make test` (`top_link` seed 98) |
+| Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 99.47% and bundle 1 99.88% of their payload capacity in the uniform window (99.68% together), 87.26% and 99.51% in the bursty one (93.38%), none lost, in the simulator on the committed RTL; at most 69 unused credits on one VC (bound 99 of the interface specification). The row of earlier rounds (98.96% uniform, 98.59% bursty) came from an older tree; the tree at the start of this round gave 93.43% bursty as well | `make test` (`top_link` seed 98) |
 | Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move in the simulator (96.53%, 97.40% and 97.91% in Verilator), against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
 | Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549) in the simulator, 416 and 1,346 in Verilator, replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
 | Bad path: one path of a two-path bundle at raw BER 1e-3 | under 10% of its bundle's flits within 20,000 cycles | 5.9% over cycles 10,000 to 20,000 in each noise direction; 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits for about 1,000 cycles before it turns DEGRADED | `make test` (`top_link` seeds 40, 41, 42) |
