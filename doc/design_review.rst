@@ -709,3 +709,17 @@ Later findings
        ``replay_buffer`` bench's seeds (``a_report_idle`` fails with its
        bound lowered to 2, and on a copy of the RTL that reports every
        other cycle)
+   * - LF-22
+     - The last full-size synthesis of the whole block, on the RTL as
+       committed, misses the clock by 10.8 ps in its timing report (TNS
+       -20.5 ps, four endpoints) from a replay buffer window's timer
+       register to the replay marks of its PSN entries
+       (``local_mark_hit``). Two runs earlier in the round, on RTL that
+       differed only in other units, met the clock with 25.6 ps and
+       22.5 ps on the same path's unit.
+     - Setup miss at 533 MHz at full size, within the spread between runs
+     - None this round. The expiry that marks every open entry could be
+       registered a cycle earlier, which moves the mark lag that the
+       replay buffer proof and checker bound.
+     - ``make synth`` (unit ``tro_top``), listed in the README's known
+       issues
