@@ -95,7 +95,7 @@ lint: $(LINT_RESULTS)
 	@$(PYTHON) scripts/summarize --label lint $(if $(MISSING_TOPS),--missing "no tops found for $(MISSING_TOPS)") $(LINT_RESULTS)
 
 $(BUILD)/lint/%.verilator: FORCE
-	@scripts/check --key lint:$*:verilator --out $@ --timeout $(LINT_TIMEOUT) -- \
+	@$(BUILD_PRIORITY) scripts/check --key lint:$*:verilator --out $@ --timeout $(LINT_TIMEOUT) -- \
 	  verilator --lint-only -Wall -Irtl -y $(MACRO_MODELS) $(LINT_WAIVERS) $(addprefix -f ,$(call pair_lists,$*)) --top-module $(call pair_top,$*)
 
 # Every RTL file stays as Verible formats it
@@ -103,7 +103,7 @@ $(BUILD)/lint/format/%: FORCE
 	@scripts/check --key format:$* --out $@ -- verible-verilog-format --verify $*
 
 $(BUILD)/lint/%.slang: FORCE
-	@scripts/check --key lint:$*:slang --out $@ --timeout $(LINT_TIMEOUT) -- \
+	@$(BUILD_PRIORITY) scripts/check --key lint:$*:slang --out $@ --timeout $(LINT_TIMEOUT) -- \
 	  slang -Irtl -y $(MACRO_MODELS) --error-limit 0 -Wextra -Werror $(addprefix -f ,$(call pair_lists,$*)) --top $(call pair_top,$*)
 
 # Elaboration in synthesis. The clock-gate wrapper holds its enable in a
@@ -155,9 +155,10 @@ $(BUILD)/test/%/prepare: FORCE
 
 # Verilator test builds count line and branch coverage, so the runs leave the
 # data that make coverage merges
-# CI starts make at a low priority and gives these builds theirs back, because
-# the top bench's build needs every core it can get and every Verilator run
-# of the bench waits for it
+# CI starts make at a low priority and gives these builds and the lint runs
+# theirs back, because the top bench's build needs every core it can get and
+# every Verilator run of the bench waits for it, and the top's lint is nearly
+# as long and runs on one core
 BUILD_PRIORITY ?=
 $(BUILD)/test/%/verilator/build: $(BUILD)/test/%/prepare
 	@VERILATOR_COVERAGE=1 $(BUILD_PRIORITY) scripts/check --key build:$*:verilator --out $@ --timeout $(VERILATOR_BUILD_TIMEOUT) -- \
