@@ -14,6 +14,7 @@ module tro_replay_buffer_chk #(
     input logic                                     path_down,
     input logic                                     flush,
     input logic                                     tx_epoch,
+    input logic [                             15:0] cfg_timer_limit,
     input logic [                   `TRO_PATHS-1:0] s_ack_valid,
     input logic [        `TRO_PATHS*`TRO_REC_W-1:0] s_ack_rec,
     input logic                                     s_sent_valid,
@@ -64,7 +65,9 @@ module tro_replay_buffer_chk #(
     input logic [              `TRO_PSN_WINDOW-1:0] lap,
     input logic [              `TRO_PSN_WINDOW-1:0] owe_ack,
     input logic [              `TRO_PSN_WINDOW-1:0] owe_mark,
-    input logic [                   `TRO_REF_W-1:0] slot_ref  [`TRO_PSN_WINDOW]
+    input logic [                   `TRO_REF_W-1:0] slot_ref  [`TRO_PSN_WINDOW],
+    input logic [                             15:0] timer,
+    input logic                                     timer_due
 );
 
   localparam int Slots = `TRO_PSN_WINDOW;
@@ -185,6 +188,20 @@ module tro_replay_buffer_chk #(
   a_entries_free :
   assert property (@(posedge clk) rst_n |-> entries_free == (used == '0))
   else $error("tro_replay_buffer: entries_free %0d with entries %h", entries_free, used);
+
+  // The window registers the expiry compare a cycle ahead. The due bit must
+  // equal the compare of the timer with the limit of the cycle before, which
+  // reset sets to its highest value.
+  logic [15:0] limit_before;
+
+  always @(posedge clk) begin
+    limit_before <= rst_n ? cfg_timer_limit : 16'hffff;
+  end
+
+  a_timer_due :
+  assert property (@(posedge clk) rst_n |-> timer_due == (16'(timer + 1'b1) >= limit_before))
+  else $error("tro_replay_buffer: timer due %0d at timer %0d, limit %0d", $sampled(timer_due),
+              $sampled(timer), $sampled(limit_before));
 
   a_psn_low_oldest :
   assert property (@(posedge clk) rst_n && window_empty && $past(
@@ -702,6 +719,7 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .path_down         (path_down),
     .flush             (flush),
     .tx_epoch          (tx_epoch),
+    .cfg_timer_limit   (cfg_timer_limit),
     .s_ack_valid       (s_ack_valid),
     .s_ack_rec         (s_ack_rec),
     .s_sent_valid      (s_sent_valid),
@@ -748,5 +766,7 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .lap               (u_window.lap_reg),
     .owe_ack           (u_window.owe_ack_reg),
     .owe_mark          (u_window.owe_mark_reg),
-    .slot_ref          (u_window.slot_ref_reg)
+    .slot_ref          (u_window.slot_ref_reg),
+    .timer             (u_window.timer_reg),
+    .timer_due         (u_window.timer_due_reg)
 );

@@ -94,11 +94,12 @@ module tro_rb_window #(
   reg  [ SLOTS-1:0] owe_ack_next;
   reg  [ SLOTS-1:0] owe_mark_reg;
   reg  [ SLOTS-1:0] owe_mark_next;
-  reg  [ REF_W-1:0] slot_ref_reg    [0:SLOTS-1];
+  reg  [ REF_W-1:0] slot_ref_reg   [0:SLOTS-1];
   reg  [ SLOTS-1:0] slot_local_reg;
   reg  [      15:0] timer_reg;
-  reg  [      15:0] timer_limit_reg;
   reg  [      15:0] timer_next;
+  reg               timer_due_reg;
+  reg               timer_due_next;
   reg  [ PSN_W-1:0] timer_low_reg;
 
   // Path down and restart, delayed to meet the records taken in the same cycle
@@ -265,9 +266,12 @@ module tro_rb_window #(
   reg  [SLOTS-1:0] close_ack;
   reg  [SLOTS-1:0] close_nak;
   reg  [SLOTS-1:0] close_mark;
+
+  // The closures take the due bit without the OR of the open bits, because
+  // closing every open entry closes nothing while none is open
   assign any_open = |open_reg;
-  assign expire = any_open && ((timer_reg + 1'b1) >= timer_limit_reg);
-  assign close_all = expire || down_d2_reg || restart_d2_reg;
+  assign expire = any_open && timer_due_reg;
+  assign close_all = timer_due_reg || down_d2_reg || restart_d2_reg;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -450,32 +454,42 @@ module tro_rb_window #(
     end
   end
 
-  // Replay timer on the oldest open entry. The limit is registered, because
-  // the expiry fans out to every slot's closure.
+  // Replay timer on the oldest open entry. The expiry fans out to every
+  // slot's closure, so we compare a cycle ahead, on the timer and limit of the
+  // next cycle, and keep timer_due_reg equal to (timer_reg + 1 >= limit). The
+  // timer never passes 16'hfffe, where the compare holds for any limit.
+  wire        timer_clear;
+  wire [16:0] timer_plus_two;
+
+  assign timer_clear = !any_open || close_all || (psn_low_reg != timer_low_reg);
+  assign timer_plus_two = {1'b0, timer_reg} + 17'd2;
+
   always @* begin
     timer_next = timer_reg + 1'b1;
-    if (!any_open || close_all || (psn_low_reg != timer_low_reg)) begin
+    timer_due_next = (timer_plus_two >= {1'b0, cfg_timer_limit});
+    if (timer_clear) begin
       timer_next = 16'd0;
+      timer_due_next = (cfg_timer_limit <= 16'd1);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timer_reg       <= 16'd0;
-      timer_limit_reg <= 16'hffff;
-      timer_low_reg   <= {PSN_W{1'b0}};
-      down_d1_reg     <= 1'b0;
-      down_d2_reg     <= 1'b0;
-      restart_d1_reg  <= 1'b0;
-      restart_d2_reg  <= 1'b0;
+      timer_reg      <= 16'd0;
+      timer_due_reg  <= 1'b0;
+      timer_low_reg  <= {PSN_W{1'b0}};
+      down_d1_reg    <= 1'b0;
+      down_d2_reg    <= 1'b0;
+      restart_d1_reg <= 1'b0;
+      restart_d2_reg <= 1'b0;
     end else begin
-      timer_reg       <= timer_next;
-      timer_limit_reg <= cfg_timer_limit;
-      timer_low_reg   <= psn_low_reg;
-      down_d1_reg     <= path_down;
-      down_d2_reg     <= down_d1_reg;
-      restart_d1_reg  <= restart;
-      restart_d2_reg  <= restart_d1_reg;
+      timer_reg      <= timer_next;
+      timer_due_reg  <= timer_due_next;
+      timer_low_reg  <= psn_low_reg;
+      down_d1_reg    <= path_down;
+      down_d2_reg    <= down_d1_reg;
+      restart_d1_reg <= restart;
+      restart_d2_reg <= restart_d1_reg;
     end
   end
 
