@@ -718,8 +718,17 @@ Later findings
        differed only in other units, met the clock with 25.6 ps and
        22.5 ps on the same path's unit.
      - Setup miss at 533 MHz at full size, within the spread between runs
-     - None this round. The expiry that marks every open entry could be
-       registered a cycle earlier, which moves the mark lag that the
-       replay buffer proof and checker bound.
-     - ``make synth`` (unit ``tro_top``), listed in the README's known
-       issues
+     - The window makes the expiry compare a cycle ahead, on the timer and
+       limit of the next cycle, and registers it, so the add and the 16-bit
+       compare no longer sit in front of the closures. The closures take
+       that register without the OR of the open bits, which closes nothing
+       more, because no entry is open when the OR is low. Expiries and marks
+       keep their cycles, so the mark lag that the proof and the checker
+       bound is unchanged.
+     - The replay buffer checker's ``a_timer_due`` (it fails on a copy of
+       the RTL whose compare is one cycle late), the ``replay_buffer``
+       bench's seeds in both simulators, the replay buffer's tasks of
+       ``make formal``, and ``make build/synth/tro_replay_buffer.result``,
+       where the path is no longer among the 50 worst endpoints. The whole
+       block's ``make synth`` has not been run on the fix, and the miss
+       stays in the README's known issues until it is.
