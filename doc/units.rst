@@ -170,6 +170,8 @@ Each taken hard-decoded flit gives, in one cycle and from registers:
 
 An ACK record (``TRO_REC_*``) carries the epoch, the base, the NAK bit, a 64-bit map of PSNs base + i and a 64-bit mask of the map bits the flit carried: eight bits at 8 * ``ACK_CHUNK`` for a header, all 64 for a control flit. Bits outside the mask are zero. The credit counts and records are passed as they arrived. The path manager qualifies credits (``credit_take`` and ``credit_load``) one cycle later, from registers, and the top delays the credits by one cycle and gates them on their way to the switch.
 
+The top hands each path the records for its position from every enabled path of its bundle, and the windows of those paths by position. It takes that membership from registers of ``PATH_CFG``, so a change reaches the records and windows one cycle after it takes effect. This is harmless. ``BUNDLE`` and ``POSITION`` change only while the path is DOWN, a path that is DOWN or has just been enabled has neither a valid window nor ``rx_enable``, and a path whose ``ENABLE`` falls keeps both until the path manager takes it DOWN, no earlier than the registered membership changes, so the records and windows it still passes in that cycle are valid ones.
+
 A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft event names its arrival number. ``pending_count`` counts them, and a restart does not clear them. A soft event (``TRO_SOFT_*``) ends the pending block. With ``TRO_SOFT_DATA`` and ``TRO_SOFT_OK`` set, its epoch equal to ``rx_epoch`` and ``rx_enable`` high, it marks its PSN like a hard-decoded data flit.
 
 ``window`` (``TRO_WIN_*``) is the path's current receive record with the full map. ``TRO_WIN_VALID`` rises in the cycle after ``rx_enable`` does and falls in the cycle in which ``rx_enable`` falls or ``path_restart`` rises, so no flit built while the path is DOWN or STANDBY carries its record. Link transmit sends a position's record only while it is set. A PSN takes several cycles from arrival to the map (the store outcome, then a four-cycle fold), so the NAK bit is held while the base PSN's own mark is on that way. Otherwise a control flit's next PSN, or a soft event that ends the pending state, would raise the NAK for a PSN that has just been received. ``TRO_WIN_CHANGED`` is high for 16 cycles after the base, the NAK bit or the map last changed. ``stat_nak_sent`` pulses when the NAK bit rises.

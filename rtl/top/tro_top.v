@@ -321,6 +321,31 @@ module tro_top #(
       // Windows of the bundle by position
       reg [`TRO_POSITIONS*`TRO_WIN_W-1:0] windows;
 
+      // Bundle membership from registers. The path configuration fans out to
+      // every slice, so its compares get a cycle of their own, and a change
+      // reaches the records and windows a cycle after it takes effect.
+      reg [`TRO_PATHS-1:0] ack_member_reg;
+      reg [`TRO_POSITIONS*`TRO_PATHS-1:0] window_member_reg;
+      integer member;
+      integer slot;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ack_member_reg    <= {`TRO_PATHS{1'b0}};
+          window_member_reg <= {(`TRO_POSITIONS * `TRO_PATHS) {1'b0}};
+        end else begin
+          for (member = 0; member < PATHS; member = member + 1) begin
+            ack_member_reg[member] <= cfg_path_enable[gp]
+                && cfg_path_bundle[member*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle;
+            for (slot = 0; slot < `TRO_POSITIONS; slot = slot + 1) begin
+              window_member_reg[slot*`TRO_PATHS+member] <= cfg_path_enable[member]
+                  && cfg_path_bundle[member*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
+                  && cfg_path_position[member*`TRO_POSITION_W+:`TRO_POSITION_W]
+                      == slot[`TRO_POSITION_W-1:0];
+            end
+          end
+        end
+      end
+
       reg [`TRO_POSITIONS-1:0] ack_group;
       reg [`TRO_POSITIONS*`TRO_REC_W-1:0] rec_group;
       integer q;
@@ -338,8 +363,7 @@ module tro_top #(
         for (q = 0; q < PATHS; q = q + 1) begin
           ack_group = ack_valid[q*`TRO_POSITIONS+:`TRO_POSITIONS];
           rec_group = ack_rec[q*`TRO_POSITIONS*`TRO_REC_W+:`TRO_POSITIONS*`TRO_REC_W];
-          if (cfg_path_enable[gp]
-                        && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle) begin
+          if (ack_member_reg[q]) begin
             ack_in_valid[q] = ack_group[position];
           end
           ack_in_rec[q*`TRO_REC_W+:`TRO_REC_W] = rec_group[position*`TRO_REC_W+:`TRO_REC_W];
@@ -350,10 +374,7 @@ module tro_top #(
                         && entry_mark_ref[q*`TRO_REF_W+:`TRO_PATH_ID_W] == gp;
           entry_mark_in_ref[q*`TRO_REF_W+:`TRO_REF_W] = entry_mark_ref[q*`TRO_REF_W+:`TRO_REF_W];
           for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
-            if (cfg_path_enable[q]
-                            && cfg_path_bundle[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
-                            && cfg_path_position[q*`TRO_POSITION_W+:`TRO_POSITION_W]
-                                == k[`TRO_POSITION_W-1:0]) begin
+            if (window_member_reg[k*`TRO_PATHS+q]) begin
               windows[k*`TRO_WIN_W+:`TRO_WIN_W] = windows[k*`TRO_WIN_W+:`TRO_WIN_W]
                                 | window[q*`TRO_WIN_W+:`TRO_WIN_W];
             end
