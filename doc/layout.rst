@@ -243,6 +243,36 @@ path.
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      - A typical neighbour
 
+A unit whose ports meet registers in its parent, with no logic in between,
+may give all four port delays in ps instead (``PNR_PORT_DELAYS_`` in
+``pnr/units.mk``, which the constraints read as ``UNIT_PORT_DELAYS``). Only
+the CRC-32 term of link transmit's fixed fields does. In link transmit the
+header, control and link-state registers drive its inputs and its outputs go
+straight into ``crc_term_reg``, so its ports take the delays of a register at
+each end, with some room over the library's figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint of ``crc32_data_fixed``
+     - Value
+     - Meaning
+   * - Input delay, maximum
+     - 150 ps
+     - Clock-to-output of a DFFHQN cell at the slow corner, at most 145 ps
+       at an 80 ps clock slew and 5.76 fF
+   * - Input delay, minimum
+     - 20 ps
+     - Clock-to-output at the fast corner less the delay of the driving
+       cell, which the port adds
+   * - Output delay, maximum
+     - 60 ps
+     - Setup of the capturing register, at most 56 ps at the slow corner
+   * - Output delay, minimum
+     - -40 ps
+     - Hold of the capturing register, at most 38 ps for slews up to 80 ps
+
 The reset ``rst_n`` is a false path in synthesis and in layout up to clock tree
 synthesis, because before placement it is one unbuffered net to every control
 register. Placement buffers it like any wide net, and ``pnr/time_reset.tcl``
@@ -527,14 +557,14 @@ clock for both corners, are replaced by these.
      - pass
    * - ``crc32_data_fixed``
      - DATA_W=3168
-     - 34,181, 41,291 (0)
+     - 27,218, 35,635 (0)
      - 0
-     - 5,523, 46%
-     - -163.2, 270.1
-     - 289.1, 128.8
+     - 4,578, 47%
+     - 214.2, 944.3
+     - 291.4, 120.3
      - 0
      - equivalent
-     - fail
+     - pass
    * - ``crc32_state_trailer``
      - DATA_W=32
      - 168, 233 (0)
@@ -688,15 +718,18 @@ clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 clock). A hold repair on the routed wires would need fewer buffers, and the
 flow has none.
 
-The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) fails
-setup by 163.2 ps at the slow corner. As a unit of its own its 3,168-input XOR
-cone runs from input ports to output ports, which the port budget gives 40%
-of the period, while in link transmit it runs from the header, control and
-link-state registers to a register of its own in a whole cycle. It is listed
-in ``dv/known_failures``. The payload RAM of link receive is proved with the
-RTL's x taken as any value, because at six words its RTL reads words 6 and 7
-of the 3-bit address as x, which link receive never asks for. With the x to
-be matched whatever it holds, the proof ended undecided.
+The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) missed
+setup by 163.2 ps at the slow corner under the unit port budget (34,181 cells
+after synthesis, 41,291 after layout). Its 3,168-input XOR cone runs from input
+ports to output ports, which that budget gives 40% of the period, while in link
+transmit it runs from registers to a register in a whole cycle. With the port
+delays of a register at each end (see the constraints) it passes with 214.2
+ps, and synthesis, with the time to spare, builds it in 27,218 cells.
+
+The payload RAM of link receive is proved with the RTL's x taken as any value,
+because at six words its RTL reads words 6 and 7 of the 3-bit address as x,
+which link receive never asks for. With the x to be matched whatever it holds,
+the proof ended undecided.
 
 Link receive is also laid out whole, to cover its own logic outside the
 submodules. Its first run routed clean and met timing, but its proofs from
@@ -792,8 +825,10 @@ scales. Each is laid out by its submodules instead, every one a unit of
 ``pnr/units.mk`` with the parameters of its instance, the same config and the
 same constraints. A submodule's ports get the unit port budget like any
 unit's, although in its parent some of them are driven by registers and some
-by logic. A submodule that holds more than 40,000 cells itself is laid out at
-a reduced size where it has a size parameter, or by its own submodules.
+by logic. The CRC term of the fixed fields, which sits alone between
+registers, takes the delays of those registers instead. A submodule that holds
+more than 40,000 cells itself is laid out at a reduced size where it has a size
+parameter, or by its own submodules.
 
 .. list-table::
    :header-rows: 1
@@ -837,8 +872,9 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, three in the parent
    * -
      - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
-     - 2,890 and 34,181
-     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``
+     - 2,890 and 27,218
+     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``, the latter
+       with the port delays of its registers
    * -
      - ``crc32_state_trailer`` (``tro_crc32_state``)
      - 168

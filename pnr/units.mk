@@ -80,6 +80,16 @@ PNR_TOP_crc32_state_trailer := tro_crc32_state
 PNR_LIST_crc32_state_trailer := rtl/common.f
 PNR_PARAMS_crc32_state_trailer := DATA_W=32
 
+# In link transmit the fixed-field term sits alone between registers: the
+# header, control and link-state registers drive it and its outputs load
+# crc_term_reg. Under the unit budget its XOR cone got 40% of the period, so
+# its ports take a register's delays instead (in ps). The inputs take the
+# slow corner's clock-to-output of the DFFHQN cells (at most 145 ps at an
+# 80 ps clock slew and 5.76 fF) and, on the early side, the fast corner's less
+# the driving cell's delay (at least 20 ps). The outputs take the register's
+# setup (at most 56 ps) and hold (at most 38 ps for slews up to 80 ps).
+PNR_PORT_DELAYS_crc32_data_fixed := input_max=150 input_min=20 output_max=60 output_min=-40
+
 # Soft decoder: the cross check and the stages of a SISO unit. The SISO unit
 # itself holds 52,896 cells, so its stages are the layout units.
 PNR_SOFT_DECODER_UNITS := tro_sd_cross_check tro_sd_soft_in tro_sd_least_reliable tro_sd_candidates \

@@ -33,6 +33,24 @@ set input_min [expr {0.02 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
 set output_min [expr {-0.02 * $clock_period}]
 
+# A unit whose ports meet registers in its parent may give all four port
+# delays in ps instead, as name=value pairs in UNIT_PORT_DELAYS
+if {[info exists ::env(UNIT_PORT_DELAYS)] && [string trim $::env(UNIT_PORT_DELAYS)] ne ""} {
+  set port_delays [dict create]
+  foreach setting $::env(UNIT_PORT_DELAYS) {
+    if {![regexp {^(input_max|input_min|output_max|output_min)=(-?[0-9.]+)$} $setting -> name value]} {
+      error "UNIT_PORT_DELAYS: cannot read '$setting'"
+    }
+    dict set port_delays $name $value
+  }
+  foreach name {input_max input_min output_max output_min} {
+    if {![dict exists $port_delays $name]} {
+      error "UNIT_PORT_DELAYS: $name is missing"
+    }
+    set $name [dict get $port_delays $name]
+  }
+}
+
 set_input_delay -max $input_max -clock port_clk $data_inputs
 set_input_delay -min $input_min -clock port_clk $data_inputs
 set_output_delay -max $output_max -clock port_clk [all_outputs]
