@@ -575,6 +575,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_link_tx``
+     - whole
+     - 61,965, 74,657 (1,838)
+     - 0
+     - 9,945, 45%
+     - 274.9, 498.6
+     - 25.3, 12.2
+     - 0
+     - equivalent, x of the RTL as any value
+     - pass
    * - ``tro_sd_cross_check``
      - whole
      - 6,496, 7,218 (0)
@@ -737,6 +747,16 @@ power-up and from the reset ended undecided after 1,200 s each, because it
 holds the two payload RAMs that read x past their depth. Proved with that x
 taken as any value, as the RAM alone is, the second run passes.
 
+Link transmit is laid out whole the same way. It picks its three frame buffers
+with 2-bit pointers, so its RTL reads the occupancy, PSN, fields, payload, word
+count and CRC of a fourth buffer as x. The pointers start at zero and wrap
+after the third buffer, so by our reading of the RTL they never get there, but
+no assertion checks it. Its proof takes that x as any value from the first run,
+which passes in 8.5 minutes with 1,838 hold buffers. On the same routed netlist
+we also ran the proofs that have to match the x, and both ended undecided after
+1,200 s, from power-up with 219 registers of the RTL left without a partner and
+from the reset.
+
 The hard decoder's escalation overflowed global routing at 25% utilization
 (171,376 tracks short at the 12th of 30 extra iterations, where the run was
 stopped). At 12% it passes, with hold aimed 40 ps past zero and the second
@@ -806,10 +826,10 @@ counts below are those of synthesis at full size.
      - by its submodules
      - 102,818 cells
    * - ``tro_link_rx``
-     - by its submodules
+     - whole, and by its submodules
      - 40,510 cells
    * - ``tro_link_tx``
-     - by its submodules
+     - whole, and by its submodules
      - 62,095 cells
    * - ``tro_soft_decoder``
      - by its submodules, the SISO unit by its stages
@@ -904,10 +924,9 @@ apart from them, because the flow takes a unit flat from its RTL. A glue level
 alone would need its submodules as placed blocks with abstracts and timing
 models, which this flow does not build. By the difference between the unit and
 its submodules in synthesis, the glue holds some 3,100 cells of the hard
-decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
-the soft decoder the submodules alone come to more cells than the unit,
-because synthesis merges the CRC and decoder logic across their borders. Link
-receive is therefore also laid out whole, 510 cells past the 40,000, which
-covers its glue. Link transmit (62,095 cells) was to follow the same way and
-was not run this round for lack of time, and the hard decoder (102,818 cells)
-and the soft decoder (366,698) are not laid out whole.
+decoder, 7,600 of link receive and 1,800 of a SISO unit. In the soft decoder
+the submodules alone come to more cells than the unit, because synthesis
+merges the decoder logic across their borders, and so did link transmit's
+under the unit port budget. Link receive (40,510 cells) and link transmit
+(62,095) are therefore also laid out whole, which covers their glue. The hard
+decoder (102,818 cells) and the soft decoder (366,698) are not laid out whole.

@@ -68,8 +68,10 @@ PNR_UNDEFINED_READS_ram_1r1w_link := 1
 PNR_UNDEFINED_READS_tro_link_rx := 1
 
 # Link transmit: the three frame buffers and the CRC terms of a stored or
-# replayed word, of the fixed fields and of the trailer
-PNR_LINK_TX_UNITS := tro_ltx_buffer crc32_data_word crc32_data_fixed crc32_state_trailer
+# replayed word, of the fixed fields and of the trailer. Like link receive it
+# is laid out whole as well (62,095 cells), because its own logic outside
+# these submodules cannot be laid out apart from them.
+PNR_LINK_TX_UNITS := tro_ltx_buffer crc32_data_word crc32_data_fixed crc32_state_trailer tro_link_tx
 PNR_TOP_crc32_data_word := tro_crc32_data
 PNR_LIST_crc32_data_word := rtl/common.f
 PNR_PARAMS_crc32_data_word := DATA_W=512
@@ -79,6 +81,14 @@ PNR_PARAMS_crc32_data_fixed := DATA_W=3168
 PNR_TOP_crc32_state_trailer := tro_crc32_state
 PNR_LIST_crc32_state_trailer := rtl/common.f
 PNR_PARAMS_crc32_state_trailer := DATA_W=32
+
+# Link transmit picks its three frame buffers with 2-bit pointers, so its RTL
+# reads the occupancy, PSN, fields, payload, word count and CRC of a fourth
+# buffer as x, which the pointers never reach. The proof takes that x as any
+# value, as for link receive's payload RAMs. On the same routed netlist the
+# proofs that had to match the x, from power-up and from the reset, ended
+# undecided after 1,200 s each.
+PNR_UNDEFINED_READS_tro_link_tx := 1
 
 # In link transmit the fixed-field term sits alone between registers: the
 # header, control and link-state registers drive it and its outputs load
@@ -104,9 +114,8 @@ PNR_LIST_tro_lrx_window := rtl/common.f rtl/link.f
 PNR_LIST_tro_ltx_buffer := rtl/common.f rtl/link.f
 
 # Units that are not laid out, with the reason
-PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
+PNR_NOT_LAID_OUT := tro_hard_decoder tro_soft_decoder tro_sd_siso tro_sd_array tro_top
 PNR_REASON_tro_hard_decoder := 102,818 cells and no size parameter: laid out by its submodules
-PNR_REASON_tro_link_tx := 62,095 cells and no size parameter: laid out by its submodules, not yet whole
 PNR_REASON_tro_soft_decoder := 366,698 cells and no size parameter: laid out by its submodules
 PNR_REASON_tro_sd_siso := 52,896 cells and no size parameter: laid out by its stages
 PNR_REASON_tro_sd_array := 155,834 cells of flops holding one 64x64 code block, with no submodule and no size parameter
