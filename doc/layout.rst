@@ -243,6 +243,36 @@ path.
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      - A typical neighbour
 
+A unit whose ports meet registers in its parent, with no logic in between,
+may give all four port delays in ps instead (``PNR_PORT_DELAYS_`` in
+``pnr/units.mk``, which the constraints read as ``UNIT_PORT_DELAYS``). Only
+the CRC-32 term of link transmit's fixed fields does. In link transmit the
+header, control and link-state registers drive its inputs and its outputs go
+straight into ``crc_term_reg``, so its ports take the delays of a register at
+each end, with some room over the library's figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint of ``crc32_data_fixed``
+     - Value
+     - Meaning
+   * - Input delay, maximum
+     - 150 ps
+     - Clock-to-output of a DFFHQN cell at the slow corner, at most 145 ps
+       at an 80 ps clock slew and 5.76 fF
+   * - Input delay, minimum
+     - 20 ps
+     - Clock-to-output at the fast corner less the delay of the driving
+       cell, which the port adds
+   * - Output delay, maximum
+     - 60 ps
+     - Setup of the capturing register, at most 56 ps at the slow corner
+   * - Output delay, minimum
+     - -40 ps
+     - Hold of the capturing register, at most 38 ps for slews up to 80 ps
+
 The reset ``rst_n`` is a false path in synthesis and in layout up to clock tree
 synthesis, because before placement it is one unbuffered net to every control
 register. Placement buffers it like any wide net, and ``pnr/time_reset.tcl``
@@ -527,14 +557,14 @@ clock for both corners, are replaced by these.
      - pass
    * - ``crc32_data_fixed``
      - DATA_W=3168
-     - 34,181, 41,291 (0)
+     - 27,218, 35,635 (0)
      - 0
-     - 5,523, 46%
-     - -163.2, 270.1
-     - 289.1, 128.8
+     - 4,578, 47%
+     - 214.2, 944.3
+     - 291.4, 120.3
      - 0
      - equivalent
-     - fail
+     - pass
    * - ``crc32_state_trailer``
      - DATA_W=32
      - 168, 233 (0)
@@ -544,6 +574,16 @@ clock for both corners, are replaced by these.
      - 104.2, 40.3
      - 0
      - equivalent
+     - pass
+   * - ``tro_link_tx``
+     - whole
+     - 61,965, 74,657 (1,838)
+     - 0
+     - 9,945, 45%
+     - 274.9, 498.6
+     - 25.3, 12.2
+     - 0
+     - equivalent, x of the RTL as any value
      - pass
    * - ``tro_sd_cross_check``
      - whole
@@ -688,21 +728,34 @@ clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 clock). A hold repair on the routed wires would need fewer buffers, and the
 flow has none.
 
-The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) fails
-setup by 163.2 ps at the slow corner. As a unit of its own its 3,168-input XOR
-cone runs from input ports to output ports, which the port budget gives 40%
-of the period, while in link transmit it runs from the header, control and
-link-state registers to a register of its own in a whole cycle. It is listed
-in ``dv/known_failures``. The payload RAM of link receive is proved with the
-RTL's x taken as any value, because at six words its RTL reads words 6 and 7
-of the 3-bit address as x, which link receive never asks for. With the x to
-be matched whatever it holds, the proof ended undecided.
+The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) missed
+setup by 163.2 ps at the slow corner under the unit port budget (34,181 cells
+after synthesis, 41,291 after layout). Its 3,168-input XOR cone runs from input
+ports to output ports, which that budget gives 40% of the period, while in link
+transmit it runs from registers to a register in a whole cycle. With the port
+delays of a register at each end (see the constraints) it passes with 214.2
+ps, and synthesis, with the time to spare, builds it in 27,218 cells.
+
+The payload RAM of link receive is proved with the RTL's x taken as any value,
+because at six words its RTL reads words 6 and 7 of the 3-bit address as x,
+which link receive never asks for. With the x to be matched whatever it holds,
+the proof ended undecided.
 
 Link receive is also laid out whole, to cover its own logic outside the
 submodules. Its first run routed clean and met timing, but its proofs from
 power-up and from the reset ended undecided after 1,200 s each, because it
 holds the two payload RAMs that read x past their depth. Proved with that x
 taken as any value, as the RAM alone is, the second run passes.
+
+Link transmit is laid out whole the same way. It picks its three frame buffers
+with 2-bit pointers, so its RTL reads the occupancy, PSN, fields, payload, word
+count and CRC of a fourth buffer as x. The pointers start at zero and wrap
+after the third buffer, so by our reading of the RTL they never get there, but
+no assertion checks it. Its proof takes that x as any value from the first run,
+which passes in 8.5 minutes with 1,838 hold buffers. On the same routed netlist
+we also ran the proofs that have to match the x, and both ended undecided after
+1,200 s, from power-up with 219 registers of the RTL left without a partner and
+from the reset.
 
 The hard decoder's escalation overflowed global routing at 25% utilization
 (171,376 tracks short at the 12th of 30 extra iterations, where the run was
@@ -773,10 +826,10 @@ counts below are those of synthesis at full size.
      - by its submodules
      - 102,818 cells
    * - ``tro_link_rx``
-     - by its submodules
+     - whole, and by its submodules
      - 40,510 cells
    * - ``tro_link_tx``
-     - by its submodules
+     - whole, and by its submodules
      - 62,095 cells
    * - ``tro_soft_decoder``
      - by its submodules, the SISO unit by its stages
@@ -792,8 +845,10 @@ scales. Each is laid out by its submodules instead, every one a unit of
 ``pnr/units.mk`` with the parameters of its instance, the same config and the
 same constraints. A submodule's ports get the unit port budget like any
 unit's, although in its parent some of them are driven by registers and some
-by logic. A submodule that holds more than 40,000 cells itself is laid out at
-a reduced size where it has a size parameter, or by its own submodules.
+by logic. The CRC term of the fixed fields, which sits alone between
+registers, takes the delays of those registers instead. A submodule that holds
+more than 40,000 cells itself is laid out at a reduced size where it has a size
+parameter, or by its own submodules.
 
 .. list-table::
    :header-rows: 1
@@ -837,8 +892,9 @@ a reduced size where it has a size parameter, or by its own submodules.
      - whole, three in the parent
    * -
      - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
-     - 2,890 and 34,181
-     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``
+     - 2,890 and 27,218
+     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``, the latter
+       with the port delays of its registers
    * -
      - ``crc32_state_trailer`` (``tro_crc32_state``)
      - 168
@@ -868,10 +924,9 @@ apart from them, because the flow takes a unit flat from its RTL. A glue level
 alone would need its submodules as placed blocks with abstracts and timing
 models, which this flow does not build. By the difference between the unit and
 its submodules in synthesis, the glue holds some 3,100 cells of the hard
-decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
-the soft decoder the submodules alone come to more cells than the unit,
-because synthesis merges the CRC and decoder logic across their borders. Link
-receive is therefore also laid out whole, 510 cells past the 40,000, which
-covers its glue. Link transmit (62,095 cells) was to follow the same way and
-was not run this round for lack of time, and the hard decoder (102,818 cells)
-and the soft decoder (366,698) are not laid out whole.
+decoder, 7,600 of link receive and 1,800 of a SISO unit. In the soft decoder
+the submodules alone come to more cells than the unit, because synthesis
+merges the decoder logic across their borders, and so did link transmit's
+under the unit port budget. Link receive (40,510 cells) and link transmit
+(62,095) are therefore also laid out whole, which covers their glue. The hard
+decoder (102,818 cells) and the soft decoder (366,698) are not laid out whole.
