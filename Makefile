@@ -309,7 +309,7 @@ eq: $(EQ_RESULTS)
 	@$(PYTHON) scripts/summarize --label eq $(EQ_RESULTS)
 
 $(BUILD)/eq/%.result: FORCE
-	@scripts/check --key eq:$* --out $@ --timeout $(EQ_TIMEOUT) -- \
+	@EQ_UNDEFINED_READS='$(EQ_UNDEFINED_READS_$*)' scripts/check --key eq:$* --out $@ --timeout $(EQ_TIMEOUT) -- \
 	  $(EQ_UNIT) $(SYN_TOP_$*) $(BUILD)/eq/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
 
 # Benches on the synthesized netlists of their units, from X, outside CI.

@@ -65,4 +65,13 @@ SYN_PARAMS_ram_1r1w_deskew := WIDTH=512 DEPTH=24 ADDR_W=5
 # which is how the gate avoids glitches, so that latch is intended
 SYN_LATCHES_tro_clock_gate := enable_latch*
 
+# The soft flit check and link receive each hold two six-word payload RAMs
+# read at a 3-bit word counter, so their RTL reads words 6 and 7 as x. The
+# proof takes that x as any value, as the layout's proofs of the same units
+# do. With the x to be matched whatever it holds, the soft flit check's
+# proof ended undecided with the 1,024 read data bits of its two buffers
+# apart.
+EQ_UNDEFINED_READS_tro_soft_rx := 1
+EQ_UNDEFINED_READS_tro_link_rx := 1
+
 export SYN_SDC SYN_WC_LIBS SYN_BC_LIBS SYN_MACRO_LIBS SYN_DONT_USE
