@@ -74,4 +74,11 @@ SYN_LATCHES_tro_clock_gate := enable_latch*
 EQ_UNDEFINED_READS_tro_soft_rx := 1
 EQ_UNDEFINED_READS_tro_link_rx := 1
 
+# Link transmit picks one of its three frame buffers with 2-bit pointers, so
+# its RTL reads buffer 3 as x. The reset clears the pointers and they wrap
+# after buffer 2, so that read never happens after the reset. With the x to
+# be matched whatever it holds, the proof ended undecided with no relation
+# found between the registers.
+EQ_UNDEFINED_READS_tro_link_tx := 1
+
 export SYN_SDC SYN_WC_LIBS SYN_BC_LIBS SYN_MACRO_LIBS SYN_DONT_USE
