@@ -93,8 +93,9 @@ utilization where its macros would not fit the default core.
      - The unit list gives a lower value where a macro would not fit the
        square core, where wide macros crowd it, or where the ports need a
        longer edge (1 for the clock gate, 8 for the path manager, 12 for the
-       hard decoder's escalation, 20 or 25 for the RAM units, the receive
-       adapter, the escalation queue and link transmit's frame buffer)
+       hard decoder's escalation, 16 for the hard decoder whole, 20 or 25 for
+       the RAM units, the receive adapter, the escalation queue and link
+       transmit's frame buffer)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
@@ -107,8 +108,9 @@ utilization where its macros would not fit the default core.
        fit their columns otherwise).
    * - ``MACRO_PLACEMENT_TCL``
      - flow default
-     - The RAM units, the receive adapter and the hard decoder's escalation
-       place their macros with ``pnr/macro_columns.tcl``, see below
+     - The RAM units, the receive adapter and the hard decoder's escalation,
+       alone and in the whole decoder, place their macros with
+       ``pnr/macro_columns.tcl``, see below
    * - ``PLACE_PINS_ARGS``
      - flow default
      - The units whose port bits outnumber the pin places of the default
@@ -119,15 +121,17 @@ utilization where its macros would not fit the default core.
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
-       receive adapter, the soft hold RAM and the hard decoder's escalation
-       aim hold 40 ps past zero, see the results.
+       receive adapter, the soft hold RAM and the hard decoder's escalation,
+       alone and in the whole decoder, aim hold 40 ps past zero, see the
+       results.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
    * - ``POST_GLOBAL_ROUTE_TCL``
      - flow default
-     - The soft hold RAM and the hard decoder's escalation repair hold once
-       more with ``pnr/global_route_hold.tcl``, see below
+     - The soft hold RAM and the hard decoder's escalation, alone and in the
+       whole decoder, repair hold once more with
+       ``pnr/global_route_hold.tcl``, see below
 
 Every macro of the RAM wrappers has all its pins on its left edge, on M4 at
 three times the track pitch. The flow's macro placer turns and flips macros
@@ -158,14 +162,14 @@ global routes the flow's repair stopped at its cap on hold buffers, counted
 against a unit of 9 cells after synthesis, with 963 ends short. The unit
 missed hold by 13.4 ps, the same with the second repair after the clock tree,
 where it found nothing to do. The soft hold RAM and the hard decoder's
-escalation, whose hold data also run from a port to the macros, therefore
-repair hold once more after the flow's repair on the global routes, with no
-cap (``pnr/global_route_hold.tcl``), and route the changed nets. That repair
-met hold on the global routes, and the unit still missed by 14.2 ps on the
-extracted wires, because its few registers set the port clock's early
-latency, which came out at 64 ps there against 84 ps on the global routes. Both
-units therefore also aim hold 40 ps past zero, as the receive adapter does
-(see the results).
+escalation, alone and in the whole decoder, whose hold data also run from a
+port to the macros, therefore repair hold once more after the flow's repair
+on the global routes, with no cap (``pnr/global_route_hold.tcl``), and route
+the changed nets. That repair met hold on the global routes, and the unit
+still missed by 14.2 ps on the extracted wires, because its few registers set
+the port clock's early latency, which came out at 64 ps there against 84 ps
+on the global routes. These units therefore also aim hold 40 ps past zero, as
+the receive adapter does (see the results).
 
 Constraints and port budget
 ---------------------------
@@ -770,10 +774,10 @@ counts below are those of synthesis at full size.
      - ``PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32``
      - 220,463 cells at full size
    * - ``tro_hard_decoder``
-     - by its submodules
-     - 102,818 cells
+     - by its submodules, and whole
+     - 102,818 cells and 16 macros
    * - ``tro_link_rx``
-     - by its submodules
+     - by its submodules, and whole
      - 40,510 cells
    * - ``tro_link_tx``
      - by its submodules
@@ -872,6 +876,9 @@ decoder, 7,600 of link receive and 1,800 of a SISO unit. In link transmit and
 the soft decoder the submodules alone come to more cells than the unit,
 because synthesis merges the CRC and decoder logic across their borders. Link
 receive is therefore also laid out whole, 510 cells past the 40,000, which
-covers its glue. Link transmit (62,095 cells) was to follow the same way and
-was not run this round for lack of time, and the hard decoder (102,818 cells)
-and the soft decoder (366,698) are not laid out whole.
+covers its glue, and so is the hard decoder (102,818 cells). It holds the
+escalation's 16 macros and takes the escalation's settings, at 16%
+utilization, where two columns hold the macros as in the escalation's own
+core. Link transmit (62,095 cells) was to follow the same way and was not run
+this round for lack of time, and the soft decoder (366,698) is not laid out
+whole.

@@ -45,8 +45,10 @@ pnr_core_lists := rtl/common.f rtl/core.f
 
 # Hard decoder: row stage, engine, pass buffer and escalation. The pass
 # buffer holds 43,319 cells at the decoder's three slots, so it is laid out
-# at two (SLOTS is its size parameter).
-PNR_HARD_DECODER_UNITS := tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation
+# at two (SLOTS is its size parameter). The hard decoder is laid out whole as
+# well, like link receive, because its own logic outside these submodules
+# cannot be laid out apart from them.
+PNR_HARD_DECODER_UNITS := tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation tro_hard_decoder
 PNR_TOP_hd_frame_out_2 := tro_hd_frame_out
 PNR_PARAMS_hd_frame_out_2 := SLOTS=2 SLOT_W=2
 
@@ -85,7 +87,8 @@ PNR_PARAMS_crc32_state_trailer := DATA_W=32
 PNR_SOFT_DECODER_UNITS := tro_sd_cross_check tro_sd_soft_in tro_sd_least_reliable tro_sd_candidates \
   tro_sd_choose tro_sd_extrinsic
 
-$(foreach unit,tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation tro_lrx_window tro_ltx_buffer,\
+$(foreach unit,tro_hd_row_stage tro_hd_engine hd_frame_out_2 tro_hd_escalation tro_hard_decoder tro_lrx_window \
+  tro_ltx_buffer,\
   $(eval PNR_LIST_$(unit) := $(pnr_path_lists)))
 $(foreach unit,$(PNR_SOFT_DECODER_UNITS),$(eval PNR_LIST_$(unit) := $(pnr_core_lists)))
 $(foreach unit,$(filter tro_%,$(PNR_HARD_DECODER_UNITS) $(PNR_LINK_RX_UNITS) $(PNR_LINK_TX_UNITS) \
@@ -94,8 +97,7 @@ PNR_LIST_tro_lrx_window := rtl/common.f rtl/link.f
 PNR_LIST_tro_ltx_buffer := rtl/common.f rtl/link.f
 
 # Units that are not laid out, with the reason
-PNR_NOT_LAID_OUT := tro_hard_decoder tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
-PNR_REASON_tro_hard_decoder := 102,818 cells and no size parameter: laid out by its submodules
+PNR_NOT_LAID_OUT := tro_link_tx tro_soft_decoder tro_sd_siso tro_sd_array tro_top
 PNR_REASON_tro_link_tx := 62,095 cells and no size parameter: laid out by its submodules, not yet whole
 PNR_REASON_tro_soft_decoder := 366,698 cells and no size parameter: laid out by its submodules
 PNR_REASON_tro_sd_siso := 52,896 cells and no size parameter: laid out by its stages
@@ -132,6 +134,14 @@ PNR_FLOW_OPTIONS_tro_ram_sp_tile := CORE_UTILIZATION=25
 PNR_FLOW_OPTIONS_tro_clock_gate := CORE_UTILIZATION=1
 PNR_FLOW_OPTIONS_ram_sp_hold := CORE_UTILIZATION=25 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=40
 PNR_FLOW_OPTIONS_tro_hd_escalation := CORE_UTILIZATION=12 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=40
+
+# The hard decoder whole holds the escalation's 16 macros, and its hold data
+# run from the decoder's ports to them, so it takes the escalation's macro
+# columns, second hold repair and hold margin. At 16% its core (about 490 um
+# on a side for 38,804 um2 after synthesis) holds the macros in two columns
+# of nine and seven, as the escalation's did when it passed. At 25% the
+# escalation's three columns overflowed global routing.
+PNR_FLOW_OPTIONS_tro_hard_decoder := CORE_UTILIZATION=16 $(PNR_MACRO_COLUMNS) $(PNR_HOLD_REPAIR) HOLD_SLACK_MARGIN=40
 PNR_FLOW_OPTIONS_ram_1r1w_deskew := CORE_UTILIZATION=20 "MACRO_PLACE_HALO=8 8" $(PNR_MACRO_COLUMNS)
 
 # The receive adapter aims hold repair 40 ps past zero. Its paths from a
