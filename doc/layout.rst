@@ -479,6 +479,16 @@ clock for both corners, are replaced by these.
      - 0
      - equivalent
      - pass
+   * - ``tro_hard_decoder``
+     - whole
+     - 102,818, 157,147 (35,070)
+     - 16
+     - 43,904, 18%
+     - 278.6, 475.4
+     - 67.1, 26.4
+     - 0
+     - equivalent
+     - pass
    * - ``tro_lrx_window``
      - whole
      - 3,483, 3,905 (71)
@@ -712,6 +722,18 @@ The hard decoder's escalation overflowed global routing at 25% utilization
 (171,376 tracks short at the 12th of 30 extra iterations, where the run was
 stopped). At 12% it passes, with hold aimed 40 ps past zero and the second
 repair on the global routes.
+
+The hard decoder is laid out whole with the escalation's settings at 16%
+utilization, which gives a core of some 496 um on a side with the 16 macros
+in two columns of nine and seven, as in the escalation's own core. It passes
+in 35 minutes with ``PNR_CORES=3`` and its proof held from any power-up
+state. Of its 157,147 cells after layout, 35,070 are hold buffers, most of
+them on the hold data from its ports to the macros. Global routing ended with
+6,955 tracks over the adjusted capacity, most of them on M6 near the macro
+columns, and detailed routing cleared every violation. A first run with the
+same settings was ended in detailed routing, with 555 violations left and
+falling, when the machine ran out of memory and the kernel stopped the
+router. This row is from the second run.
 
 The soft flit check and the switch scheduler at its reduced size read arrays
 past their ends. The soft flit check's two payload buffers are six-word RAMs
