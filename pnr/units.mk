@@ -9,7 +9,8 @@
 
 PNR_CONFIG := pnr/config.mk
 
-PNR_UNITS := \
+# Expanded where it is used, because the lists of submodules follow below
+PNR_UNITS = \
   tro_ram_sp tro_ram_sp_tile tro_ram_1r1w tro_clock_gate tro_fifo tro_rr_arbiter \
   tro_crc32_data tro_crc32_state tro_crc32_step tro_flit_check \
   ram_sp_hold ram_1r1w_deskew \
