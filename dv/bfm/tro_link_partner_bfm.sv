@@ -1451,6 +1451,24 @@ module tro_link_partner_bfm
     end
   endtask
 
+  // Answer on a control flit. It counts only with this path's record of the
+  // new epoch, because the block keeps answering a request from before a
+  // down. It counts whether or not this end has accepted the block's
+  // request yet, as step 3 of the exchange has it, so a block that answered
+  // this end's previous request and stopped requesting is still heard.
+  task automatic take_restart_answer(input int p, input logic [`TRO_PAYLOAD_W-1:0] content);
+    logic [63:0] info;
+    int own;
+    info = content[`TRO_CTL_INFO_LSB+:64];
+    own  = position_cfg[p];
+    if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART &&
+        content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_VALID] &&
+        content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_EPOCH] == epoch_tx[p]) begin
+      restart_seen_ack[p] = 1'b1;
+      restart_req[p] = 1'b0;
+    end
+  endtask
+
   task automatic queue_record(input int position, input bit epoch,
                               input logic [`TRO_PSN_W-1:0] base, input bit nak,
                               input logic [WINDOW-1:0] map, input logic [WINDOW-1:0] mask);
@@ -1579,6 +1597,7 @@ module tro_link_partner_bfm
     // A new restart of the partner takes a finished path down first
     if (mode[p] == MODE_UP && word[own*`TRO_LS_PATH_W+`TRO_LS_RESTART]) go_down(p);
     if (control && info[`TRO_CTL_RESTART_REQ]) take_restart_request(p, info);
+    if (control) take_restart_answer(p, content);
 
     if (!rx_accepted[p] || h.epoch != rx_epoch[p]) begin
       old_epoch_flits++;
@@ -1613,14 +1632,6 @@ module tro_link_partner_bfm
       end
       rx_control_next[p]  = info[`TRO_CTL_NEXT_PSN];
       rx_control_valid[p] = 1'b1;
-      // An answer counts only with this path's record of the new epoch,
-      // because the block keeps answering a request from before a down
-      if (info[`TRO_CTL_RESTART_ACK] && mode[p] == MODE_RESTART &&
-          content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_VALID] &&
-          content[own*`TRO_CTL_RECORD_W+`TRO_CTL_REC_EPOCH] == epoch_tx[p]) begin
-        restart_seen_ack[p] = 1'b1;
-        restart_req[p] = 1'b0;
-      end
       // The answer that ends requesting loads the fresh counts
       if (info[`TRO_CTL_INIT_ACK] && requesting) begin
         requesting = 1'b0;
