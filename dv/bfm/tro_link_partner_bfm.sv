@@ -2129,6 +2129,13 @@ module tro_link_partner_bfm
     if (mode[p] == MODE_UP) go_down(p);
   endtask
 
+  // The model's enable cleared and set again: a path that is up or in its
+  // restart exchange goes DOWN and starts a new exchange at once, with or
+  // without lock. Its stream runs on, as after any DOWN here.
+  task automatic force_down(input int p);
+    if (mode[p] == MODE_UP || mode[p] == MODE_RESTART) go_down(p);
+  endtask
+
   // The block's request is taken, but not yet its RESTART_ACK
   function automatic bit restart_answering(input int p);
     return mode[p] == MODE_RESTART && rx_accepted[p] && !restart_seen_ack[p];
