@@ -1,7 +1,7 @@
 // Closure tests: soft commits across a bundle stop, receive silence, link-state
 // gaps, wakes from either end, status registers, replay path choice, a path
-// taken down while waking, restart answers that outlive a DOWN, and
-// four-path bundles at full load
+// taken down while waking, restart answers that outlive a DOWN, four-path
+// bundles at full load, and a partner that restarts twice unheard
 
 localparam logic [11:0] CLOSURE_ESC_STATUS = 12'h020;
 localparam logic [11:0] CLOSURE_ESC_REFUSED = 12'h024;
@@ -106,6 +106,7 @@ function automatic string closure_test_name(input int index);
     16: return "closure_stale_restart_ack";
     17: return "closure_restart_after_answer";
     18: return "closure_bundle_full_load";
+    19: return "closure_double_partner_restart";
     default: return $sformatf("closure_%0d", index);
   endcase
 endfunction
@@ -131,6 +132,7 @@ task automatic closure_test(input int index);
 `ifndef TRO_GATE_LEVEL
     16: closure_stale_restart_ack();
     17: closure_restart_after_answer();
+    19: closure_double_partner_restart();
 `endif
     18: closure_bundle_full_load();
     default: check(1'b0, $sformatf("no closure test %0d", index));
@@ -1404,8 +1406,8 @@ endtask
 // so the path comes back through one more exchange at the partner, with
 // matching epochs and no further down.
 
-// Tests 8 and 9 read signals inside the block, which a flat netlist does
-// not have, so the gate-level run leaves them out
+// Tests 8, 9 and 10 read signals inside the block, which a flat netlist
+// does not have, so the gate-level run leaves them out
 `ifndef TRO_GATE_LEVEL
 
 // Control flits with RESTART_ACK that path 0 of the block has taken
@@ -1591,6 +1593,339 @@ task automatic closure_restart_after_answer();
            closure_acks_heard - acks_before);
 
   closure_back_after_release(downs_before, "restart after answer");
+endtask
+
+// 10. The partner restarts twice while the block waits for a word with
+// RESTART clear, and the block hears nothing of the middle exchange. The
+// block takes the partner's request and answer as in seed 97. The partner
+// then loses its lock, and goes DOWN again before it has lock, which brings
+// its epoch back to the one the block accepted. The line into the block is
+// muted from the first DOWN for as long as the block would hear nothing in
+// the design review's example. The block must take the partner's new request
+// without asking again, the partner takes the block's old RESTART_ACK once it
+// locks, and the block finishes while the partner never gets a request to
+// accept. The partner model has no WAKE_TIMEOUT, so DOWN_TIMEOUTS at the
+// block must end the stall, and the path must come back through a new
+// exchange at both ends.
+
+localparam logic [11:0] CLOSURE_HEALTH_DOWN = 12'h108;
+localparam logic [11:0] CLOSURE_REPLAY_TIMEOUT_REG = 12'h124;
+localparam int CLOSURE_PARTNER_RESTARTING = 1;
+
+// Settings of the review's example. The partner model keeps its stream
+// across a DOWN and has no hold-off, and the bench's flights are a few
+// cycles, so the mute stands in for the partner's time DOWN and powering up.
+// Its second DOWN follows the first after a hold-off, a power-up and an
+// enable write (cycles 100 to 384 in the example). The block then hears
+// nothing until a second hold-off, power-up, marker and block have passed
+// (573 cycles, 340 to 913 in the example).
+localparam int CLOSURE_DOUBLE_HOLDOFF = 260;
+localparam int CLOSURE_DOUBLE_SILENCE = 1023;
+localparam int CLOSURE_DOUBLE_POWER_UP = 20;
+localparam int CLOSURE_DOUBLE_MIDDLE = CLOSURE_DOUBLE_HOLDOFF + CLOSURE_DOUBLE_POWER_UP + 4;
+localparam int CLOSURE_DOUBLE_QUIET = CLOSURE_DOUBLE_MIDDLE + CLOSURE_DOUBLE_HOLDOFF +
+    CLOSURE_DOUBLE_POWER_UP + 1 + `TRO_BLOCK_BEATS;
+
+// The partner locks within two marker periods of its drop, and we allow
+// three. The block finishes a block and a 16-cycle word hold after the
+// partner takes its answer.
+localparam int CLOSURE_DOUBLE_LOCK_LIMIT = 3 * (`TRO_AM_DATA_BEATS + 1);
+localparam int CLOSURE_DOUBLE_FINISH_LIMIT = 400;
+
+// Stall bound, from the reset values of REPLAY_TIMEOUT and DOWN_TIMEOUTS,
+// written again. The replay timer runs on path 0's oldest open entry, and
+// every expiry closes all entries, so each of the DOWN_TIMEOUTS expiries
+// comes REPLAY_TIMEOUT after a new flit opened path 0 again. The partner's
+// source keeps flits queued and its one usable path brings the block a new
+// flit every block time (about 8.2 cycles), of which path 0 gets at least
+// one in 17 (weights 16 and 1), so a new flit waits about 140 cycles, and
+// we allow 300. The stall therefore ends between 4 x 1,200 = 4,800 and
+// 4 x (1,200 + 300) + 64 = 6,064 cycles after the block finishes. The
+// finish is seen by a status read, up to 16 cycles late.
+localparam int CLOSURE_DOUBLE_REPLAY_TIMEOUT = 1200;
+localparam int CLOSURE_DOUBLE_DOWN_TIMEOUTS = 4;
+localparam int CLOSURE_DOUBLE_HEALTH_THRESHOLD = 16384;
+localparam int CLOSURE_DOUBLE_FLIT_WAIT = 300;
+localparam int CLOSURE_DOUBLE_SLACK = 64;
+localparam int CLOSURE_DOUBLE_READ_LAG = 16;
+localparam int CLOSURE_DOUBLE_STALL_MIN = CLOSURE_DOUBLE_DOWN_TIMEOUTS *
+    CLOSURE_DOUBLE_REPLAY_TIMEOUT - CLOSURE_DOUBLE_READ_LAG;
+localparam int CLOSURE_DOUBLE_STALL_MAX = CLOSURE_DOUBLE_DOWN_TIMEOUTS *
+    (CLOSURE_DOUBLE_REPLAY_TIMEOUT + CLOSURE_DOUBLE_FLIT_WAIT) + CLOSURE_DOUBLE_SLACK;
+localparam int CLOSURE_DOUBLE_TRAFFIC = 3000;
+
+// Requests of each epoch that path 0 of the block has taken, and whether it
+// has asked since the watch started
+int closure_double_heard[2];
+bit closure_double_watch = 1'b0;
+bit closure_double_asked = 1'b0;
+
+initial begin
+  closure_double_heard[0] = 0;
+  closure_double_heard[1] = 0;
+end
+
+always @(posedge clk) begin
+  if (u_dut.ctl_valid[0] && u_dut.ctl_info_rx[`TRO_CTL_RESTART_REQ])
+    closure_double_heard[u_dut.ctl_info_rx[`TRO_CTL_EPOCH]]++;
+  if (closure_double_watch && u_dut.ctl_info_tx[`TRO_CTL_RESTART_REQ]) closure_double_asked = 1'b1;
+end
+
+function automatic bit closure_double_stalled();
+  return `PARTNER(0).mode[0] == CLOSURE_PARTNER_RESTARTING && `PARTNER(0).restart_seen_ack[0] &&
+      !`PARTNER(0).rx_accepted[0];
+endfunction
+
+task automatic closure_double_partner_restart();
+  bit up;
+  bit drained;
+  bit locked;
+  bit answering;
+  bit asking;
+  bit partner_locked;
+  bit stalled;
+  bit down;
+  bit accepted_epoch;
+  bit middle_epoch;
+  int state;
+  int downs_before;
+  int downs;
+  int timeouts_before;
+  int timeouts;
+  int restarts_before;
+  int old_epoch_before;
+  int middle_heard_before;
+  int heard_before;
+  int flits_tx_before;
+  int flits_rx_before;
+  int flits_tx;
+  int flits_rx;
+  longint middle_check_cycle;
+  longint from;
+  longint answer_at;
+  longint first_down_at;
+  longint second_down_at;
+  longint unmute_at;
+  longint partner_answer_at;
+  longint up_at;
+  longint down_at;
+  longint back_at;
+  logic [31:0] status;
+  logic [31:0] over_credit;
+  watchdog_limit = 80000;
+  closure_two_paths(4, up);
+  if (!up) return;
+  reg_write(REG_RESTART_HOLDOFF, CLOSURE_DOUBLE_HOLDOFF);
+  reg_write(CLOSURE_REPLAY_TIMEOUT_REG, CLOSURE_DOUBLE_REPLAY_TIMEOUT);
+  reg_write(CLOSURE_HEALTH_DOWN, 32'(CLOSURE_DOUBLE_HEALTH_THRESHOLD) |
+            (32'(CLOSURE_DOUBLE_DOWN_TIMEOUTS) << 16));
+  closure_silence_limit(CLOSURE_DOUBLE_SILENCE);
+  power_delay[0] = CLOSURE_DOUBLE_POWER_UP;
+  set_traffic(1'b1, 2, 500);
+  run_cycles(1000);
+  read_counter(0, CNT_DOWN, downs_before);
+
+  // The partner takes the block's request while the block hears nothing
+  blk_deaf[0] = 1'b1;
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b0, 0, 0));
+  run_cycles(CLOSURE_DISABLED);
+  reg_write(reg_path_cfg(0), path_cfg_value(1'b1, 0, 0));
+  from = cycle;
+  answering = 1'b0;
+  while (!answering && cycle - from < longint'(CLOSURE_WAKE_LIMIT)) begin
+    @(posedge clk);
+    answering = `PARTNER(0).restart_answering(0);
+  end
+  check(answering, $sformatf(
+        "the partner's path 0 did not take the block's request within %0d cycles of the enable",
+        CLOSURE_WAKE_LIMIT));
+  if (!answering) return;
+
+  // The block takes the partner's request and answer while the partner
+  // hears nothing, and stops requesting
+  pt_deaf[0][0] = 1'b1;
+  `PARTNER(0).silence_limit = CLOSURE_STALE_SILENCE;
+  blk_deaf[0] = 1'b0;
+  closure_wait_waking_lock(locked);
+  if (!locked) return;
+  from = cycle;
+  while (u_dut.ctl_info_tx[`TRO_CTL_RESTART_REQ] && cycle - from < longint'(CLOSURE_STALE_HEARD))
+    @(posedge clk);
+  answer_at = cycle;
+  closure_double_asked = 1'b0;
+  closure_double_watch = 1'b1;
+  accepted_epoch = `PARTNER(0).epoch_tx[0];
+  middle_epoch = !accepted_epoch;
+  run_cycles(100);
+  closure_state(0, state, status);
+  asking = u_dut.ctl_info_tx[`TRO_CTL_RESTART_REQ];
+  check(state == CLOSURE_STATE_WAKING && !asking && u_dut.rx_epoch[0] == accepted_epoch &&
+            !`PARTNER(0).partner_restart[0] && `PARTNER(0).restart_answering(0), $sformatf(
+        "the block should wait with the partner's answer: status 0x%08h, block request %0d, block receive epoch %0d, partner epoch %0d, RESTART for position 0 at the partner %0d, partner answering %0d",
+        status, asking, u_dut.rx_epoch[0], accepted_epoch, `PARTNER(0).partner_restart[0],
+        `PARTNER(0).restart_answering(0)));
+  $display("tb_top_link: cycle %0d the block took the partner's answer and accepted epoch %0d",
+           answer_at, accepted_epoch);
+
+  // First DOWN of the partner, by a lock loss. The block hears nothing
+  // from here on.
+  restarts_before = `PARTNER(0).restarts;
+  middle_heard_before = closure_double_heard[middle_epoch];
+  closure_mute(0, 1'b1, 1'b1);
+  pt_deaf[0][0] = 1'b0;
+  pt_drop_lock[0][0] = 1'b1;
+  from = cycle;
+  while (`PARTNER(0).restarts == restarts_before &&
+         cycle - from < longint'(4 * CLOSURE_DROP_CYCLES))
+    @(posedge clk);
+  first_down_at = cycle;
+  middle_check_cycle = `PARTNER(0).check_cycle;
+  run_cycles(CLOSURE_DROP_CYCLES);
+  pt_drop_lock[0][0] = 1'b0;
+  `PARTNER(0).silence_limit = CLOSURE_DOUBLE_SILENCE;
+  check(`PARTNER(0).restarts == restarts_before + 1 && `PARTNER(0).epoch_tx[0] == middle_epoch,
+        $sformatf("the partner's path 0 did not go down on its lock loss: %0d restarts, epoch %0d",
+                  `PARTNER(0).restarts - restarts_before, `PARTNER(0).epoch_tx[0]));
+  $display("tb_top_link: cycle %0d the partner's path 0 loses its lock and restarts with epoch %0d",
+           first_down_at, middle_epoch);
+
+  // Second DOWN before the partner has lock again, as an enable cleared
+  // and set
+  partner_locked = 1'b0;
+  while (cycle - first_down_at < longint'(CLOSURE_DOUBLE_MIDDLE)) begin
+    @(posedge clk);
+    if (`PARTNER(0).rx_lock[0]) partner_locked = 1'b1;
+  end
+  `PARTNER(0).force_down(0);
+  second_down_at = cycle;
+  check(!partner_locked && `PARTNER(0).request_last[0][middle_epoch] >= middle_check_cycle, $sformatf(
+        "middle exchange: partner lock %0d, last request of epoch %0d at partner cycle %0d, exchange from %0d",
+        partner_locked, middle_epoch, `PARTNER(0).request_last[0][middle_epoch], middle_check_cycle));
+  check(`PARTNER(0).restarts == restarts_before + 2 && `PARTNER(0).epoch_tx[0] == accepted_epoch,
+        $sformatf("the partner's path 0 did not restart again: %0d restarts, epoch %0d",
+                  `PARTNER(0).restarts - restarts_before, `PARTNER(0).epoch_tx[0]));
+  $display("tb_top_link: cycle %0d the partner's path 0 goes down again without lock and restarts with epoch %0d",
+           second_down_at, accepted_epoch);
+
+  // The block hears the partner's third exchange
+  while (cycle - first_down_at < longint'(CLOSURE_DOUBLE_QUIET)) @(posedge clk);
+  closure_state(0, state, status);
+  check(state == CLOSURE_STATE_WAKING && status[3], $sformatf(
+        "path 0 status 0x%08h after %0d cycles without a flit, expected WAKING with lock",
+        status, cycle - first_down_at));
+  heard_before = closure_double_heard[accepted_epoch];
+  closure_mute(0, 1'b1, 1'b0);
+  unmute_at = cycle;
+  $display("tb_top_link: cycle %0d the block hears the partner again, %0d cycles after its first DOWN",
+           unmute_at, unmute_at - first_down_at);
+
+  // The partner locks and takes the block's old answer
+  from = cycle;
+  while (!`PARTNER(0).restart_seen_ack[0] && cycle - from < longint'(CLOSURE_DOUBLE_LOCK_LIMIT))
+    @(posedge clk);
+  partner_answer_at = cycle;
+  check(`PARTNER(0).restart_seen_ack[0] && !`PARTNER(0).rx_accepted[0], $sformatf(
+        "the partner's path 0 should take the block's old answer and have no request: answer %0d, accepted %0d, %0d cycles after the unmute",
+        `PARTNER(0).restart_seen_ack[0], `PARTNER(0).rx_accepted[0], partner_answer_at - unmute_at));
+  check(closure_double_heard[accepted_epoch] > heard_before &&
+            closure_double_heard[middle_epoch] == middle_heard_before && !closure_double_asked,
+        $sformatf(
+        "the block took %0d requests of epoch %0d before the partner's answer and %0d of the middle epoch, and asked again %0d",
+        closure_double_heard[accepted_epoch] - heard_before, accepted_epoch,
+        closure_double_heard[middle_epoch] - middle_heard_before, closure_double_asked));
+  $display("tb_top_link: cycle %0d the partner locked and took the old RESTART_ACK; the block took %0d requests of epoch %0d and did not ask again",
+           partner_answer_at, closure_double_heard[accepted_epoch] - heard_before, accepted_epoch);
+
+  // The block finishes and the partner waits for a request
+  from = cycle;
+  up = 1'b0;
+  while (!up && cycle - from < longint'(CLOSURE_DOUBLE_FINISH_LIMIT)) begin
+    closure_state(0, state, status);
+    up = state == STATE_ACTIVE || state == STATE_DEGRADED;
+  end
+  up_at = cycle;
+  restarts_before = `PARTNER(0).restarts;
+  read_counter(0, CNT_TIMEOUT, timeouts_before);
+  old_epoch_before = `PARTNER(0).old_epoch_flits;
+  stalled = closure_double_stalled();
+  check(up && stalled, $sformatf(
+        "stall not entered: path 0 status 0x%08h, partner mode %0d, answer %0d, accepted %0d",
+        status, `PARTNER(0).mode[0], `PARTNER(0).restart_seen_ack[0], `PARTNER(0).rx_accepted[0]));
+  if (!up || !stalled) return;
+  $display("tb_top_link: cycle %0d the block's path 0 is up and the partner's still restarting",
+           up_at);
+
+  // Ended by DOWN_TIMEOUTS at the block
+  while (phy_pwr_req[0] && cycle - up_at < longint'(2 * CLOSURE_DOUBLE_STALL_MAX)) begin
+    @(posedge clk);
+    if (!closure_double_stalled()) stalled = 1'b0;
+  end
+  down = !phy_pwr_req[0];
+  down_at = cycle;
+  closure_double_watch = 1'b0;
+  read_counter(0, CNT_TIMEOUT, timeouts);
+  read_counter(0, CNT_DOWN, downs);
+  $display("tb_top_link: cycle %0d path 0 goes DOWN after a stall of %0d cycles, %0d replay timeouts",
+           down_at, down_at - up_at, timeouts - timeouts_before);
+  check(down && down_at - up_at >= longint'(CLOSURE_DOUBLE_STALL_MIN) &&
+            down_at - up_at <= longint'(CLOSURE_DOUBLE_STALL_MAX), $sformatf(
+        "stall from cycle %0d: %s after %0d cycles, expected DOWN after %0d to %0d", up_at,
+        down ? "DOWN" : "still up", down_at - up_at, CLOSURE_DOUBLE_STALL_MIN,
+        CLOSURE_DOUBLE_STALL_MAX));
+  check(timeouts - timeouts_before == CLOSURE_DOUBLE_DOWN_TIMEOUTS && downs - downs_before == 2,
+        $sformatf(
+        "path 0 counted %0d replay timeouts in the stall and %0d DOWN entries in the test, expected %0d and 2",
+        timeouts - timeouts_before, downs - downs_before, CLOSURE_DOUBLE_DOWN_TIMEOUTS));
+  check(stalled && !closure_double_asked, $sformatf(
+        "the stall did not hold until the DOWN: partner still waiting %0d, block asked again %0d",
+        stalled, closure_double_asked));
+  check(`PARTNER(0).old_epoch_flits > old_epoch_before,
+        "the partner got no data flit on path 0 during the stall");
+
+  // A new exchange at both ends, then traffic on the path
+  wait_until_up("path back after the stall", up);
+  if (!up) return;
+  back_at = cycle;
+  $display("tb_top_link: cycle %0d path 0 up at both ends, %0d cycles after the DOWN", back_at,
+           back_at - down_at);
+  check(back_at - down_at <= longint'(CLOSURE_STALE_UP), $sformatf(
+        "the bundle took %0d cycles to come up after the DOWN, expected at most %0d",
+        back_at - down_at, CLOSURE_STALE_UP));
+  check(`PARTNER(0).restarts - restarts_before == 1, $sformatf(
+        "the partner's path 0 restarted %0d times after the stall began, expected once",
+        `PARTNER(0).restarts - restarts_before));
+  check(u_dut.tx_epoch[0] == `PARTNER(0).rx_epoch[0] && u_dut.rx_epoch[0] == `PARTNER(0).epoch_tx[0],
+        $sformatf(
+        "epochs differ on path 0: block transmit %0d and partner receive %0d, partner transmit %0d and block receive %0d",
+        u_dut.tx_epoch[0], `PARTNER(0).rx_epoch[0], `PARTNER(0).epoch_tx[0], u_dut.rx_epoch[0]));
+  old_epoch_before = `PARTNER(0).old_epoch_flits;
+  read_counter(0, CNT_FLIT_TX, flits_tx_before);
+  read_counter(0, CNT_FLIT_RX, flits_rx_before);
+  run_cycles(CLOSURE_DOUBLE_TRAFFIC);
+  read_counter(0, CNT_FLIT_TX, flits_tx);
+  read_counter(0, CNT_FLIT_RX, flits_rx);
+  read_counter(0, CNT_DOWN, downs);
+  $display("tb_top_link: path 0 sent %0d and stored %0d data flits in %0d cycles after it came back",
+           flits_tx - flits_tx_before, flits_rx - flits_rx_before, CLOSURE_DOUBLE_TRAFFIC);
+  check(flits_tx > flits_tx_before && flits_rx > flits_rx_before, $sformatf(
+        "path 0 carried no traffic after it came back: %0d flits sent, %0d stored",
+        flits_tx - flits_tx_before, flits_rx - flits_rx_before));
+  check(downs - downs_before == 2, $sformatf("path 0 went DOWN %0d times in the test, expected 2",
+                                             downs - downs_before));
+  check(`PARTNER(0).old_epoch_flits == old_epoch_before, $sformatf(
+        "the partner took %0d flits on path 0 as old epoch after the path came up",
+        `PARTNER(0).old_epoch_flits - old_epoch_before));
+  check_path_usable(0, "after the stall");
+  drain("double partner restart", drained);
+
+  reg_read(reg_bundle_cnt(0, BCNT_OVER_CREDIT), over_credit);
+  check(over_credit == 0 && `PARTNER(0).credit_breaches == 0 && `PARTNER(0).record_errors == 0,
+        $sformatf(
+        "%0d flits beyond credit, %0d breaches of the partner's credit bound, %0d records against the rule for missing records",
+        over_credit, `PARTNER(0).credit_breaches, `PARTNER(0).record_errors));
+  $display("top_link: double partner restart: answer %0d, partner DOWN %0d and %0d, heard again %0d, partner answer %0d, stall %0d to %0d (%0d cycles, bound %0d to %0d), up again %0d",
+           answer_at, first_down_at, second_down_at, unmute_at, partner_answer_at, up_at, down_at,
+           down_at - up_at, CLOSURE_DOUBLE_STALL_MIN, CLOSURE_DOUBLE_STALL_MAX, back_at);
 endtask
 
 `endif  // TRO_GATE_LEVEL
