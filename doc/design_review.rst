@@ -316,8 +316,14 @@ Later findings
        ``RESTART_REQ`` set until it finishes, so that a partner back from
        any number of DOWNs finds a request. Either way the model's guard
        drops "and a lock".
-     - not covered yet: no test yet, and the restart exchange model's guard
-       leaves the case out
+     - ``top_link`` seed 99, at the row's settings, with a mute of the line
+       into the block in place of the partner's hold-offs, power-ups and
+       flights. The block finishes while the partner waits for a request,
+       ``DOWN_TIMEOUTS`` at the block ends the stall within its bound, and
+       no flit is lost or duplicated. The partner model has no
+       ``WAKE_TIMEOUT`` and keeps its stream across a DOWN, so the other
+       ending and the held lock are not shown. The restart exchange model's
+       guard still leaves the case out.
    * - LF-4
      - The rule for a missing record in "Control flits" leaves out STANDBY.
        In a bundle with paths at positions 0 and 1 and position 1 parked at

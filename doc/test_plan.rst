@@ -101,13 +101,14 @@ planned, and its status changes as the tests land.
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
        here. Seed 63 fails and is listed in ``dv/known_failures``.
-   * - Closure tests at the top (``top_link`` seeds 80 to 98)
+   * - Closure tests at the top (``top_link`` seeds 80 to 99)
      - runs
      - Soft commits across a bundle stop, receive silence both ways,
        link-state words withheld across many counter steps, wakes asked
        for by either end with slow PHY power, the new status registers
-       under traffic, replay path choice by health, and the credit loop of
-       four-path bundles at full load. Seeds whose
+       under traffic, replay path choice by health, the credit loop of
+       four-path bundles at full load, and a partner that restarts twice
+       while the block waits for its ``RESTART`` clear. Seeds whose
        feature is not built yet fail and are listed in
        ``dv/known_failures``.
    * - Credit bound, parked records and repeated losses at the top
@@ -348,8 +349,9 @@ bundle stopped running between its grant and its commit. The line model can
 be muted, so that a path keeps its markers (and lock) but carries only zero
 blocks, which fail the CRC. A partner path can also be held deaf, locked but
 receiving no beat, as a PHY behaves whose far end has powered down, and can
-be made to drop its lock. A block path can be held deaf too, and then finds
-no lock.
+be made to drop its lock. It can also be taken DOWN in its restart exchange,
+with or without lock, as a cleared enable would. A block path can be held
+deaf too, and then finds no lock.
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +522,32 @@ no lock.
        checked. The checks are the scoreboard's, the unused credits each
        partner holds, the longest wait of any stream (both below), and
        ``OVER_CREDIT`` zero on both bundles with its interrupt never raised.
+   * - 99
+     - ``closure_double_partner_restart``
+     - The case of design review LF-3 at its settings: ``RESTART_HOLDOFF``
+       260, ``SILENCE_LIMIT`` 1,023 at both ends and a PHY power-up of 20
+       cycles. As in seed 97, the block takes the partner's request and
+       answer and stops requesting. The partner then loses its lock, and 284
+       cycles later, still without lock, goes DOWN again, so its epoch comes
+       back to the one the block accepted. The line into the block is muted
+       for 573 cycles from the first DOWN, as long as the block hears
+       nothing in the review's example. The mute stands in for the hold-offs,
+       power-ups and flights that the partner model and the bench's lines
+       do not have. The block must stay WAKING with lock, take no request of
+       the middle epoch, take the partner's new requests without asking
+       again, and finish once the partner locks and takes its old
+       ``RESTART_ACK``. The partner then waits for a request that never
+       comes. It has no ``WAKE_TIMEOUT``, so ``DOWN_TIMEOUTS`` (4, with
+       ``REPLAY_TIMEOUT`` 1,200) must take path 0 DOWN 4,784 to 6,064 cycles
+       after the block finished, with exactly four replay timeouts. The
+       upper bound allows 300 cycles after each expiry for the next new
+       flit on the path. The path must then come up at both ends within
+       6,000 cycles with matching epochs, carry flits both ways and drain
+       with nothing lost or duplicated. The test fails if the stall is not
+       reached, for example if the block asks again. The partner model
+       takes an answer on any control flit of the path, as step 3 of the
+       restart exchange says. Taken only in a flit of an accepted epoch,
+       the old answer would be ignored and the stall would never arise.
 
 A receiver can take a newer link-state word as older only after 128 missed
 counter steps. The sender holds each change for 16 cycles, so that gap is at
@@ -1366,10 +1394,10 @@ A checker whose bind connects anything other than the netlist's ports is
 left out, because a flat netlist keeps nothing else. On the whole block this
 leaves out the top checker, and the unit checkers and the soft commit
 monitors find no module to bind to, so the top bench checks the netlist only
-at its ports and through its scoreboard. The closure tests 8 and 9 (seeds 96
-and 97) read signals inside the block. They are compiled only when
-``TRO_GATE_LEVEL`` is not defined, which only the gate-level run defines, so
-at gate level those two seeds fail as tests that do not exist.
+at its ports and through its scoreboard. The closure tests 8, 9 and 10
+(seeds 96, 97 and 99) read signals inside the block. They are compiled only
+when ``TRO_GATE_LEVEL`` is not defined, which only the gate-level run
+defines, so at gate level those three seeds fail as tests that do not exist.
 
 Known issues
 ------------
