@@ -100,7 +100,7 @@ planned, and its status changes as the tests land.
        partner that skips 300 BSNs, and only the rising power timeout is
        driven. The park flags, ``PARKED`` and a nonzero health figure are
        not driven, because the partner model neither parks nor adds noise
-       here. Seed 63 fails and is listed in ``dv/known_failures``.
+       here.
    * - Closure tests at the top (``top_link`` seeds 80 to 99)
      - runs
      - Soft commits across a bundle stop, receive silence both ways,
@@ -803,10 +803,7 @@ a cover for the case.
        path DOWN the block must no longer show ``ANSWERING``, and the new
        ``INIT`` is answered.
      - protocol model (messages)
-     - fails in ``top_link`` seed 63: the ``ANSWERING`` and answer checks
-       pass, but ``INIT_DISCARD`` counts only the flits the initialization
-       discards from the flit store, not those freed from replay data
-       entries
+     - runs in ``top_link`` seed 63
    * - PM-2
      - ``init_after_soft_result`` (``top_link`` seed 64): the partner alone
        is reset while a block of path 0 is in soft decoding here, and path
