@@ -113,7 +113,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 
 ### Layout
 
-`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. Each corner is timed in a timing mode of its own, so the port clock of the port delays follows that corner's clock tree; under the one port clock of earlier rounds, which spanned both corners, hold repair padded nearly every port path. The units below were laid out this round, each with `make build/pnr/UNIT.result` and `PNR_CORES=2`; `make pnr` runs every unit of `pnr/units.mk` and lists each with its result in `build/pnr/table.tsv`. A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL. The hard decoder, link receive, link transmit and the soft decoder take no size parameter and are laid out by their submodules, each at the parameters of its instance ("Units and sizes" in `doc/layout.rst`). Slack is in ps on the extracted wires; the cells after layout include the hold buffers (in brackets) and a buffer on every port.
+`make pnr` lays the block out unit by unit, because the whole block is far past what one layout run takes; `doc/layout.rst` gives the flow, the constraints and the reasons. Each corner is timed in a timing mode of its own, so the port clock of the port delays follows that corner's clock tree; under the one port clock of earlier rounds, which spanned both corners, hold repair padded nearly every port path. The units below were laid out this round, each with `make build/pnr/UNIT.result` and `PNR_CORES=2`; `make pnr` runs every unit of `pnr/units.mk` and lists each with its result in `build/pnr/table.tsv`. A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are zero or more at both corners, and the routed netlist is proved equal to its RTL. The hard decoder, link receive, link transmit and the soft decoder take no size parameter and are laid out by their submodules, each at the parameters of its instance ("Units and sizes" in `doc/layout.rst`), and the first three also whole, for their own logic outside the submodules. Slack is in ps on the extracted wires; the cells after layout include the hold buffers (in brackets) and a buffer on every port.
 
 | Unit | Size | Cells after synthesis | Cells after layout (hold buffers) | Macros | Area (um2), utilization | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | DRC | Proof | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -137,13 +137,15 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Hard decoder: engine | whole | 26,158 | 31,304 (1,115) | 0 | 3,825, 45% | 320.4, 797.8 | 26.6, 9.1 | 0 | equivalent | pass |
 | Hard decoder: pass buffer | `SLOTS=2` | 32,264 | 36,962 (857) | 0 | 5,214, 44% | 724.6, 995.8 | 28.6, 12.4 | 0 | equivalent | pass |
 | Hard decoder: escalation | whole | 14,838 | 35,484 (12,523) | 16 | 28,897, 13% | 298.0, 501.5 | 90.4, 9.9 | 0 | equivalent | pass |
+| Hard decoder, whole | whole | 102,818 | 157,147 (35,070) | 16 | 43,904, 18% | 278.6, 475.4 | 67.1, 26.4 | 0 | equivalent | pass |
 | Link receive: window | whole | 3,483 | 3,905 (71) | 0 | 488, 44% | 587.0, 649.0 | 40.2, 11.0 | 0 | equivalent | pass |
 | Link receive: payload RAM | `WIDTH=512 DEPTH=6` | 12,868 | 14,999 (641) | 0 | 2,062, 44% | 649.1, 962.1 | 42.8, 10.4 | 0 | equivalent, x of the RTL as any value | pass |
 | Link receive, whole | whole | 40,534 | 47,441 (1,683) | 0 | 6,581, 44% | 345.7, 554.3 | 45.7, 9.4 | 0 | equivalent, x of the RTL as any value | pass |
 | Link transmit: frame buffer | whole | 9,546 | 16,630 (3,053) | 0 | 1,998, 35% | 898.3, 1083.9 | 42.3, 8.1 | 0 | equivalent | pass |
 | Link transmit: word CRC term | `DATA_W=512` | 2,890 | 3,469 (0) | 0 | 489, 46% | 92.4, 417.5 | 173.0, 74.4 | 0 | equivalent | pass |
-| Link transmit: fixed-field CRC term | `DATA_W=3168` | 34,181 | 41,291 (0) | 0 | 5,523, 46% | -163.2, 270.1 | 289.1, 128.8 | 0 | equivalent | fail |
+| Link transmit: fixed-field CRC term, port delays of the registers around it | `DATA_W=3168` | 27,218 | 35,635 (0) | 0 | 4,578, 47% | 214.2, 944.3 | 291.4, 120.3 | 0 | equivalent | pass |
 | Link transmit: trailer CRC advance | `DATA_W=32` | 168 | 233 (0) | 0 | 31, 49% | 245.8, 483.8 | 104.2, 40.3 | 0 | equivalent | pass |
+| Link transmit, whole | whole | 61,965 | 74,657 (1,838) | 0 | 9,945, 45% | 274.9, 498.6 | 25.3, 12.2 | 0 | equivalent, x of the RTL as any value | pass |
 | Soft decoder: cross check | whole | 6,496 | 7,218 (0) | 0 | 934, 44% | 810.4, 1040.8 | 102.2, 48.0 | 0 | equivalent | pass |
 | Soft decoder: SISO soft input | whole | 5,111 | 6,070 (0) | 0 | 643, 45% | 5.8, 361.2 | 69.5, 23.7 | 0 | equivalent | pass |
 | Soft decoder: SISO least reliable | whole | 7,291 | 7,835 (33) | 0 | 1,024, 42% | 438.3, 866.1 | 53.9, 14.0 | 0 | equivalent | pass |
@@ -157,9 +159,13 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
 | Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,444 | 41,440 (3,717) | 24 | 42,238, 42% | 328.3, 518.2 | 48.0, 7.4 | 0 | equivalent | pass |
 
-The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit fails setup only as a unit of its own (see Known issues). The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%. Link receive is also laid out whole, for its own logic outside the submodules. Its first run met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes.
+The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit sits alone between registers in link transmit, so its ports take a register's clock-to-output, setup and hold from the library instead of the unit port budget, which had left its XOR cone 40% of the period and failed it by 163.2 ps. The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%, and the hard decoder whole takes its settings at 16% and passes at its second attempt, the first having been stopped by the machine running out of memory in detailed routing. Link receive's first run whole met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes. Link transmit whole reads a fourth frame buffer as x through its 2-bit pointers and is proved the same way; with that x to be matched its proof ended undecided after 1,200 s.
 
-The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, and the path manager again with a data flit ending answering. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder's array (155,834 cells of flops holding one code block, with no submodule and no size parameter), the logic of each large unit outside its submodules (link receive is laid out whole as well and passes; link transmit whole, 62,095 cells, was not run), and the top, which is covered unit by unit.
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, and the path manager again with a data flit ending answering. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder whole (366,698 cells) with its array (155,834 cells of flops holding one code block, with no submodule and no size parameter) and the SISO unit whole, and the top, which is covered unit by unit.
+
+### Equivalence
+
+`make eq` synthesizes each unit of `syn/synth.mk` again and proves the netlist equal to its RTL, with the macros compared at their pins. It was run on the RTL as committed, unit by unit with `make build/eq/UNIT.result`, and every unit but the whole block is proved equivalent: 26 units from the clock gate (3 cells, with the glitch rule off) to the soft decoder (375,541 cells, 243 s of proof and 8.5 GB) and the flit store (219,448 cells, 258 s). The soft flit check, link receive and link transmit read arrays past their ends and are proved with that x taken as any value, as in layout. The whole block (`tro_top`) was not run, because the proof's memory grew from 2.7 GB at 103,000 cells to 8.5 GB at 376,000, far past this machine's 23 GB at 3.4 million cells.
 
 ### Netlist simulation
 
@@ -168,7 +174,11 @@ The soft flit check, the switch scheduler, the multipath scheduler, the replay b
 | Bench, seed | Netlists | Result | Build | Simulation | Memory |
 |---|---|---|---|---|---|
 | `hard_decoder` 1 | receive adapter, hard decoder | pass: 38,988 bench checks, 18,454 cycles after reset with no unknown control output, 3,096 adapter beats and 17,086 decoder transfers with known fields | about 1 s | 11 s in all | 363 MB |
+| `hard_decoder` 2 | receive adapter, hard decoder | pass: 38,876 bench checks, 18,547 cycles after reset with no unknown control output, 3,096 adapter beats and 16,999 decoder transfers with known fields | | 16 s | 326 MB |
+| `hard_decoder` 3 | receive adapter, hard decoder | pass: 38,533 bench checks, 18,368 cycles, 3,096 adapter beats and 16,864 decoder transfers with known fields | | 30 s | 326 MB |
 | `datapath_loop` 1 | encoder, receive adapter, hard decoder | pass: 395,145 bench checks, 89,350 cycles after reset with no unknown control output, 85,948 encoder, 46,146 adapter and 56,840 decoder transfers with known fields | about 2 s | 32 s in all | 494 MB |
+| `datapath_loop` 2 | encoder, receive adapter, hard decoder | pass: 395,472 bench checks, 89,426 cycles, 86,073 encoder, 46,160 adapter and 56,889 decoder transfers with known fields | | 47 s | 454 MB |
+| `datapath_loop` 3 | encoder, receive adapter, hard decoder | pass: 394,794 bench checks, 89,280 cycles, 85,882 encoder, 46,134 adapter and 57,059 decoder transfers with known fields | | 57 s | 473 MB |
 | `top_link` 1 | whole block, 3,365,768 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | about 30 s | 65 s in all | 5.6 GB at the peak |
 
 Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The netlist of the run before the last RTL change passed the same way (3,368,168 cells, 119 s).
@@ -238,5 +248,5 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
-- Layout is partial. The hard decoder, link receive, link transmit and the soft decoder take no size parameter and are laid out by their submodules (link receive also whole), so `make pnr` does not cover the logic of the hard decoder, link transmit and the soft decoder outside their submodules, nor the soft decoder's array (155,834 cells of flops with no submodule and no size parameter), which it lists as skipped. Laying them out would need the submodules as placed blocks with abstracts, which this flow does not build, or a layout run past the 40,000 cells that the requirements allow in one piece. The CRC-32 term of link transmit's fixed fields fails setup by 163.2 ps as a unit of its own, because the unit port budget leaves its 3,168-input XOR cone 40% of the period where link transmit gives it a whole cycle between registers (listed in `dv/known_failures`); the full-size synthesis of the whole block times that path in place and meets the clock. Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. The clock gate's equivalence proof runs with the glitch rule off. The soft flit check, link receive and its payload RAM, and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, so the proof says nothing of what the netlist gives there; that the soft flit check and link receive never read words 6 and 7 of their payload buffers after the reset is asserted in simulation only, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have. `make eq` (each synthesized unit against its RTL) was not rerun this round; the routed netlists' proofs of `make pnr` stand in for the units laid out.
-- At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Of the datapath benches only seed 1 of each was run at gate level this round, not seeds 2 and 3, so `make gls` as a whole has not been run. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
+- Layout does not cover the soft decoder's own logic. The soft decoder takes no size parameter and is laid out by its submodules and the stages of its SISO unit, so `make pnr` does not cover the logic outside them nor its array (155,834 cells of flops with no submodule and no size parameter), which it lists as skipped. Laying it out would need the submodules as placed blocks with abstracts, which this flow does not build, or one run of 366,698 cells. The hard decoder (102,818 cells), link transmit (61,965) and link receive (40,534) are laid out whole as well as by their submodules, past the 40,000 cells of one piece that the requirements name for a whole block, because their own logic cannot be laid out apart from their submodules. Until this round `make pnr` itself ran only the 22 units listed before the submodule lists of `pnr/units.mk` and left the submodules out, because the list was expanded where it was defined; the rows above were run one by one. It now runs all 41, and the whole `make pnr` has not been run in one go. Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. The clock gate's equivalence proof runs with the glitch rule off. The soft flit check, link receive and its payload RAM, link transmit, and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, in `make pnr` and, for the first three, in `make eq`, so the proof says nothing of what the netlist gives there; that the soft flit check and link receive never read words 6 and 7 of their payload buffers after the reset is asserted in simulation only, that link transmit's buffer pointers never reach 3 rests on reading its RTL, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have. That setting covers every x of the unit's RTL, and in these units the reads past an array are the only ones the proofs reported.
+- At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Every seed of the datapath benches and the top bench's seed 1 were run at gate level, each with its own `make build/gls/BENCH/SEED.result`, not as one `make gls`. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
