@@ -736,5 +736,28 @@ Later findings
        bench's seeds in both simulators, the replay buffer's tasks of
        ``make formal``, and ``make build/synth/tro_replay_buffer.result``,
        where the path is no longer among the 50 worst endpoints. The whole
-       block's ``make synth`` has not been run on the fix, and the miss
-       stays in the README's known issues until it is.
+       block's ``make synth`` on the fix no longer shows the path among its
+       50 worst endpoints (LF-23).
+   * - LF-23
+     - The first full-size synthesis with LF-22's fix misses the clock by
+       153.9 ps in its timing report (TNS -4,666.7 ps). All 50 worst
+       endpoints run from one path's ``ENABLE`` in ``PATH_CFG`` through the
+       top's bundle membership compares, which pick the records and windows
+       of each slice, into link transmit's header and chunk registers. The
+       nets of that bit reach every slice and were left with slews of over
+       400 ps.
+     - Setup miss at 533 MHz at full size
+     - The top takes the bundle membership of records and windows from
+       registers of ``PATH_CFG``, one cycle after a change takes effect
+       (Unit interfaces, Link receive), which is harmless because
+       ``BUNDLE`` and ``POSITION`` change only while the path is DOWN and
+       a path keeps its window and records until the path manager takes it
+       DOWN. The next full-size run misses by 48.9 ps (TNS -1,081.1 ps) on
+       other paths: the encoder's beat counter into its output data through
+       nets of 135 and 58 loads with slews near 400 ps (the encoder alone
+       has 411 ps to spare), the multipath scheduler's taken flags into its
+       scores (55.6 ps in the unit alone) and a replay buffer's entry count
+       into its free report. No further fix this round.
+     - ``top_link`` seeds 1, 60, 62, 97, 98 and 112 in the simulator on the
+       change, the whole CI, and ``make synth`` of ``tro_top``. The miss is
+       listed in the README's known issues.

@@ -661,11 +661,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_replay_buffer``
      - whole
-     - 34,077, 42,175 (3,780)
+     - 34,040, 39,790 (1,729)
      - 2
-     - 10,666, 43%
-     - 250.9, 506.9
-     - 41.5, 6.4
+     - 10,480, 42%
+     - 339.3, 527.7
+     - 9.5, 9.6
      - 0
      - equivalent
      - pass
@@ -834,7 +834,7 @@ counts below are those of synthesis at full size.
      - 8 macros each
    * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
      - whole
-     - 20,515, 10,497 and 34,077 cells
+     - 20,515, 10,497 and 34,040 cells
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole

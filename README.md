@@ -17,9 +17,9 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out. It does not pass every sign-off check: the last full-size synthesis misses 533 MHz by 10.8 ps in its timing report, and layout does not pass for every part of the block. These and the other open cases are listed under Known issues.
+This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out, and `top_link` seed 99 shows it ending with nothing lost. It does not pass every sign-off check: the last full-size synthesis misses 533 MHz by 48.9 ps in its timing report, and the soft decoder's own logic outside its submodules is not laid out. These and the other open cases are listed under Known issues.
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 67 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of this round but misses by 10.8 ps in the last one, and the top bench's smoke test passes on the whole block's netlist from unknown values.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 68 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, a partner that restarts twice while the block waits for its answer, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of this round but misses by 48.9 ps in the last one, and the top bench's smoke test passes on the whole block's netlist from unknown values.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -89,17 +89,17 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size four times this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, and with `INIT_ACK` after the credit zeroing with 89 ps and 22.5 ps, TNS 0 both times. The last run, on the RTL as committed (a data flit also ends answering, a change of a few gates in the path manager), has 75 ps in the estimate but misses by 10.8 ps in the report (TNS -20.5 ps, four endpoints), all on one path inside a replay buffer's window, from its timer to the replay marks of its PSN entries (`local_mark_hit`), a path that did not change since the runs that met the clock. That run is the row below. Runs of nearly the same RTL thus spread by some 35 ps in the report, and the margin of the whole block is within that spread. Hold at the fast corner is -21.5 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size six times in this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, and with `INIT_ACK` after the credit zeroing with 89 ps and 22.5 ps, TNS 0 both times. A data flit that also ends answering, a change of a few gates in the path manager, gave 75 ps and -10.8 ps, on a path inside a replay buffer's window from its timer to the replay marks of its PSN entries (`local_mark_hit`), which now compares a cycle ahead from a register. The next run missed by 153.9 ps on a path that had not changed, from one path's `ENABLE` through the top's bundle membership compares into link transmit's header registers, whose nets were left with slews of over 400 ps; the top now takes that membership from registers. The last run, on the RTL as committed, has 54 ps in the estimate and misses by 48.9 ps in the report (TNS -1,081.1 ps, design review LF-23), again on paths that met the clock in the runs before: the encoder's beat counter into its output data through nets of 135 and 58 loads with slews near 400 ps, the multipath scheduler's taken flags into its scores, and a replay buffer's entry count into its free report. That run is the row below. Runs of nearly the same RTL thus spread by over 100 ps in the report, mostly through the buffering of a few heavy nets, and the margin of the whole block is within that spread. Hold at the fast corner is -23.0 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size | 3,365,768 | 432 | 860,337 | 75 ps | -10.8 ps, TNS -20.5 ps (a replay buffer window's timer into its replay marks); 22.5 ps and 25.6 ps, TNS 0, in the two runs before on nearly the same RTL, and -52.9 ps at the start of the round |
+| Whole block, full size | 3,362,736 | 432 | 859,793 | 54 ps | -48.9 ps, TNS -1,081.1 ps (the encoder's beat counter, the multipath scheduler's taken flags, a replay buffer's entry count); 25.6 ps and 22.5 ps, TNS 0, in two runs earlier in the round, and -52.9 ps at the start of the round |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
 | Link receive (changed) | 40,565 | 0 | 6,010 | 29 ps | 90 ps |
 | Link transmit (changed) | 61,965 | 0 | 8,929 | 8 ps | 110 ps |
-| Replay buffer (changed) | 34,077 | 2 | 9,916 | 66 ps | 42.5 ps (0 ps and 10.9 ps before its round-robin offers and timing changes) |
+| Replay buffer (changed: expiry compare from a register) | 34,040 | 2 | 9,901 | 53 ps (66 ps before, 0 ps at the start of the round) | 36.1 ps (42.5 ps before, 10.9 ps at the start of the round) |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
@@ -152,7 +152,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Soft decoder: SISO candidates | whole | 12,179 | 14,996 (1,285) | 0 | 1,846, 46% | 631.6, 961.1 | 9.5, 9.0 | 0 | equivalent | pass |
 | Soft decoder: SISO choice | whole | 11,837 | 13,153 (336) | 0 | 1,575, 43% | 549.1, 927.2 | 9.8, 9.8 | 0 | equivalent | pass |
 | Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
-| Replay buffer | whole | 34,077 | 42,175 (3,780) | 2 | 10,666, 43% | 250.9, 506.9 | 41.5, 6.4 | 0 | equivalent | pass |
+| Replay buffer | whole | 34,040 | 39,790 (1,729) | 2 | 10,480, 42% | 339.3, 527.7 | 9.5, 9.6 | 0 | equivalent | pass |
 | Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
 | Path manager | whole | 27,266 | 30,799 (718) | 0 | 3,472, 8% | 195.4, 442.5 | 36.8, 11.1 | 0 | equivalent | pass |
 | Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
@@ -161,7 +161,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 
 The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit sits alone between registers in link transmit, so its ports take a register's clock-to-output, setup and hold from the library instead of the unit port budget, which had left its XOR cone 40% of the period and failed it by 163.2 ps. The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%, and the hard decoder whole takes its settings at 16% and passes at its second attempt, the first having been stopped by the machine running out of memory in detailed routing. Link receive's first run whole met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes. Link transmit whole reads a fourth frame buffer as x through its 2-bit pointers and is proved the same way; with that x to be matched its proof ended undecided after 1,200 s.
 
-The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, and the path manager again with a data flit ending answering. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder whole (366,698 cells) with its array (155,834 cells of flops holding one code block, with no submodule and no size parameter) and the SISO unit whole, and the top, which is covered unit by unit.
+The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, the path manager again with a data flit ending answering, and the replay buffer again with its expiry compare from a register. The top's registered bundle membership, the last RTL change, lies outside every layout unit. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder whole (366,698 cells) with its array (155,834 cells of flops holding one code block, with no submodule and no size parameter) and the SISO unit whole, and the top, which is covered unit by unit.
 
 ### Equivalence
 
@@ -222,7 +222,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed. On the committed RTL the bursty window of seed 98 gave bundle 0 only 87.26% (93.38% for both bundles), with partner 0 short of credits in 149 block times, so bursts across outputs cost more than the uniform figure shows; the cause was not studied further this round.
-- Full-size timing is not closed in the last run. The whole block on the RTL as committed has 75 ps in synthesis's estimate but misses 533 MHz by 10.8 ps in the timing report (TNS -20.5 ps, `make synth`, unit `tro_top`), on one path inside a replay buffer's window, from its timer register to the replay marks of its PSN entries. Two runs of nearly the same RTL earlier in the round met the clock with 25.6 ps and 22.5 ps (TNS 0), and that path did not change in between, so the spread between runs is about as large as the margin. This is the third round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps at the start of this round), and the miss stays listed with the last figure and the best one. The replay buffer alone has 66 ps in the estimate and 42.5 ps in the report. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the paths between units rest on the unit port budget of the layout flow document. Hold is -21.5 ps at the fast corner before the clock tree.
+- Full-size timing is not closed in the last run. The whole block on the RTL as committed has 54 ps in synthesis's estimate but misses 533 MHz by 48.9 ps in the timing report (TNS -1,081.1 ps, `make synth`, unit `tro_top`), on the encoder's beat counter into its output data, the multipath scheduler's taken flags into its scores and a replay buffer's entry count into its free report, none of which changed since the runs that met the clock (design review LF-23). The best runs of the round met it with 25.6 ps and 22.5 ps (TNS 0). Each of the two runs since then showed a new worst path that had met the clock before, once after a change in another unit, and the worst of them ran through nets with slews of 400 ps or more, so the spread between runs is larger than the margin. This is the third round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps at the start of this round), and the miss stays listed with the last figure and the best one. The multipath scheduler alone has 6 ps in the estimate and 55.6 ps in the report, short of the margin that the whole block needs. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the paths between units rest on the unit port budget of the layout flow document. Hold is -23.0 ps at the fast corner before the clock tree.
 - The path manager alone has 18 ps of setup slack in synthesis's layout estimate and 19.9 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 2 ps and 1.6 ps before a data flit was made to end answering, 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
@@ -245,7 +245,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - CI took 54 min 32 s from a fresh clone on eight cores in its last run, against the aim of half an hour, on a machine shared with layouts and other runs; the run before this round's changes took 54 min 39 s. With CI's lower priority for the other checks the top bench's Verilator build took 8.4 minutes of that run (29.5 minutes in the run before), and the simulator runs of the top bench's seeds and the top mutants filled the rest. The limits on a run's wall clock are generous because of the sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - The top's RTL file holds about 880 lines of logic, above the house limit of about 600, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
-- The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no test and no fix yet. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
+- The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no fix. `top_link` seed 99 drives it with `RESTART_HOLDOFF` at 260 and `SILENCE_LIMIT` at 1,023, standing in for long flights by muting the line into the block for 573 cycles: the partner stays WAKING for about 5,050 cycles until the block's fourth replay timeout takes the path DOWN, after which both ends come up and every flit is delivered once and in order. The partner model has no `WAKE_TIMEOUT`, so the other ending is not shown. Writing that test found that the link-partner model took `RESTART_ACK` only from a flit of an epoch it had accepted, which the specification does not ask and which had kept the case out of reach; it now takes the answer from any control flit of the path. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
 - Layout does not cover the soft decoder's own logic. The soft decoder takes no size parameter and is laid out by its submodules and the stages of its SISO unit, so `make pnr` does not cover the logic outside them nor its array (155,834 cells of flops with no submodule and no size parameter), which it lists as skipped. Laying it out would need the submodules as placed blocks with abstracts, which this flow does not build, or one run of 366,698 cells. The hard decoder (102,818 cells), link transmit (61,965) and link receive (40,534) are laid out whole as well as by their submodules, past the 40,000 cells of one piece that the requirements name for a whole block, because their own logic cannot be laid out apart from their submodules. Until this round `make pnr` itself ran only the 22 units listed before the submodule lists of `pnr/units.mk` and left the submodules out, because the list was expanded where it was defined; the rows above were run one by one. It now runs all 41, and the whole `make pnr` has not been run in one go. Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. The clock gate's equivalence proof runs with the glitch rule off. The soft flit check, link receive and its payload RAM, link transmit, and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, in `make pnr` and, for the first three, in `make eq`, so the proof says nothing of what the netlist gives there; that the soft flit check and link receive never read words 6 and 7 of their payload buffers after the reset is asserted in simulation only, that link transmit's buffer pointers never reach 3 rests on reading its RTL, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have. That setting covers every x of the unit's RTL, and in these units the reads past an array are the only ones the proofs reported.
