@@ -179,9 +179,9 @@ The soft flit check, the switch scheduler, the multipath scheduler, the replay b
 | `datapath_loop` 1 | encoder, receive adapter, hard decoder | pass: 395,145 bench checks, 89,350 cycles after reset with no unknown control output, 85,948 encoder, 46,146 adapter and 56,840 decoder transfers with known fields | about 2 s | 32 s in all | 494 MB |
 | `datapath_loop` 2 | encoder, receive adapter, hard decoder | pass: 395,472 bench checks, 89,426 cycles, 86,073 encoder, 46,160 adapter and 56,889 decoder transfers with known fields | | 47 s | 454 MB |
 | `datapath_loop` 3 | encoder, receive adapter, hard decoder | pass: 394,794 bench checks, 89,280 cycles, 85,882 encoder, 46,134 adapter and 57,059 decoder transfers with known fields | | 57 s | 473 MB |
-| `top_link` 1 | whole block, 3,365,768 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | about 30 s | 65 s in all | 5.6 GB at the peak |
+| `top_link` 1 | whole block, 3,362,736 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | | 145 s | 4.9 GB at the peak |
 
-Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The netlist of the run before the last RTL change passed the same way (3,368,168 cells, 119 s).
+Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The netlists of two earlier runs of the round passed the same way (3,368,168 cells in 119 s and 3,365,768 cells in 65 s).
 
 ## Building and testing
 
