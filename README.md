@@ -238,6 +238,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The fairness of replay offers is shown in the replay buffer's own bench (`replay_buffer` seed 8) and proof, not at the top. `top_link` seed 112 checks every lost flit's replay wait against a bound from the specification and passes, but on one lossy path entries are marked at most once a round trip or in one batch at a timer expiry, and the other paths drain them faster, so no top test shows the starvation that the earlier lowest-first order allowed. Its bounds take the specification's 240-cycle flights, far longer than the bench's lines, so they would catch only a wait of thousands of cycles. A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output than the first. It was not seen at a load average under 20, where the same seeds pass.
+- The top bench's Verilator build verilates the soft decoders' line unit as a block of its own, and Verilator's generated makefile names that block's two outputs as two targets of one rule, so a parallel build can verilate it twice at once. One build of this round, on two cores, failed when a compile read a header that the second run was writing, and passed when started again. The fresh-clone CI runs built it without that fault; a CI run that meets it fails every Verilator seed of the top bench.
 - Soft decoding accuracy assumes the PHY's reliability map of the interface specification (r = min(7, floor(6·abs(y)))), chosen by a sweep on the model (`dv/model/README.rst`). A PHY with another map keeps the decoders working but not this figure.
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
