@@ -213,7 +213,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps the tasks of the bench, the link partners and the latency monitor out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it. Only the code that runs every cycle is compiled with -O1. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-The last run from a fresh clone, with an empty HOME, on eight cores, took 47 min 36 s of wall clock, against the aim of half an hour, on the RTL as committed; the machine was otherwise idle but for a gate-level run and one helper's last simulations in its first ten minutes. It counted 712 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 364, elab 24 and coverage 164), with the two listed `link_rx` seed 3 runs reported apart. The run before it, on the tree at the start of this session and on a machine loaded with layouts, was stopped after the top's Verilator lint passed its 30-minute limit; lint now runs at the priority of the Verilator builds. Lines reached 99.1% and branches 98.9% over 125 Verilator runs of 15 benches.
+The last run from a fresh clone, with an empty HOME, on eight cores, took 47 min 36 s of wall clock, against the aim of half an hour, on the RTL as committed; the machine was otherwise idle but for a gate-level run and a few top-level simulations in its first ten minutes. It counted 712 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 364, elab 24 and coverage 164), with the two listed `link_rx` seed 3 runs reported apart. The run before it, on an earlier tree and on a machine loaded with layouts, was stopped after the top's Verilator lint passed its 30-minute limit; lint now runs at the priority of the Verilator builds. Lines reached 99.1% and branches 98.9% over 125 Verilator runs of 15 benches.
 
 The top bench's Verilator build needs about 7 minutes on eight free cores: about 4 minutes of verilation on one thread, then about 1,300 s of compile over eight jobs and the link. In CI it competes with the simulator runs, so CI starts every check at a lower priority and gives the Verilator builds theirs back, and the build took 9.9 minutes of wall clock in the last run. The mixed random seeds run a short window in `make test`, with every event and check of the full run, and at full length in `make regress`. In the simulator seed 100 ran 19,646 cycles in 165 s short and 32,086 cycles in 202 s at full length.
 
