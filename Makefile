@@ -357,7 +357,7 @@ pnr:
 	@$(PYTHON) scripts/summarize --label pnr --known $(KNOWN_FAILURES) $(PNR_RESULTS) $(PNR_SKIPPED)
 
 $(BUILD)/pnr/%.result: FORCE
-	@PNR_FLOW_OPTIONS='$(PNR_FLOW_OPTIONS_$*)' PNR_UNDEFINED_READS='$(PNR_UNDEFINED_READS_$*)' \
+	@PNR_FLOW_OPTIONS='$(PNR_FLOW_OPTIONS_$*)' PNR_UNDEFINED_READS='$(or $(PNR_UNDEFINED_READS_$*),$(EQ_UNDEFINED_READS_$*))' \
 	  UNIT_PORT_DELAYS='$(PNR_PORT_DELAYS_$*)' scripts/check --key pnr:$*:layout --out $@ --timeout $(PNR_TIMEOUT) -- \
 	  $(PNR_UNIT) $(or $(PNR_TOP_$*),$(SYN_TOP_$*)) $(BUILD)/pnr/$* $(or $(PNR_LIST_$*),$(SYN_LIST_$*)) \
 	  $(or $(PNR_PARAMS_$*),$(SYN_PARAMS_$*))

@@ -31,12 +31,13 @@ PNR_PARAMS_tro_flit_store := PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
 # undecided, in this round and the last.
 PNR_UNDEFINED_READS_tro_switch_sched := 1
 
-# The soft flit check's two payload buffers are six-word RAMs read by a 3-bit
-# word counter, like link receive's below, so the proof takes the x of words 6
-# and 7 as any value too. With that x to be matched, the proof from power-up
-# ended undecided with no relation found between the registers, in this round
-# and the last, and so did every other proof of the last round.
-PNR_UNDEFINED_READS_tro_soft_rx := 1
+# The soft flit check, link receive and link transmit read arrays past their
+# ends at every size, so they take the setting of syn/synth.mk
+# (EQ_UNDEFINED_READS_), which make pnr falls back to. In layout too, each
+# proof that had to match that x ended undecided: the soft flit check's from
+# power-up with no relation found between the registers, in this round and
+# the last, link receive's from power-up and from the reset, and link
+# transmit's, on the same routed netlist, after 1,200 s each.
 
 # Submodules of the units without size parameters. A unit of this kind
 # names its module (PNR_TOP_), file lists (PNR_LIST_) and the parameters of
@@ -66,9 +67,6 @@ PNR_PARAMS_ram_1r1w_link := WIDTH=512 DEPTH=6 ADDR_W=3
 # which link receive never asks for. The proof takes that x as any value: with
 # the x to be matched whatever it holds, it ended undecided.
 PNR_UNDEFINED_READS_ram_1r1w_link := 1
-# Link receive whole holds the same two RAMs, so its proof takes their x the
-# same way; both proofs that had to match it ended undecided.
-PNR_UNDEFINED_READS_tro_link_rx := 1
 
 # Link transmit: the three frame buffers and the CRC terms of a stored or
 # replayed word, of the fixed fields and of the trailer. Like link receive it
@@ -84,14 +82,6 @@ PNR_PARAMS_crc32_data_fixed := DATA_W=3168
 PNR_TOP_crc32_state_trailer := tro_crc32_state
 PNR_LIST_crc32_state_trailer := rtl/common.f
 PNR_PARAMS_crc32_state_trailer := DATA_W=32
-
-# Link transmit picks its three frame buffers with 2-bit pointers, so its RTL
-# reads the occupancy, PSN, fields, payload, word count and CRC of a fourth
-# buffer as x, which the pointers never reach. The proof takes that x as any
-# value, as for link receive's payload RAMs. On the same routed netlist the
-# proofs that had to match the x, from power-up and from the reset, ended
-# undecided after 1,200 s each.
-PNR_UNDEFINED_READS_tro_link_tx := 1
 
 # In link transmit the fixed-field term sits alone between registers: the
 # header, control and link-state registers drive it and its outputs load

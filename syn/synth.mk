@@ -67,18 +67,19 @@ SYN_LATCHES_tro_clock_gate := enable_latch*
 
 # The soft flit check and link receive each hold two six-word payload RAMs
 # read at a 3-bit word counter, so their RTL reads words 6 and 7 as x. The
-# proof takes that x as any value, as the layout's proofs of the same units
-# do. With the x to be matched whatever it holds, the soft flit check's
-# proof ended undecided with the 1,024 read data bits of its two buffers
-# apart.
+# proof takes that x as any value, here and in make pnr, which takes this
+# setting where pnr/units.mk gives none. With the x to be matched whatever it
+# holds, the soft flit check's proof ended undecided with the 1,024 read data
+# bits of its two buffers apart.
 EQ_UNDEFINED_READS_tro_soft_rx := 1
 EQ_UNDEFINED_READS_tro_link_rx := 1
 
 # Link transmit picks one of its three frame buffers with 2-bit pointers, so
-# its RTL reads buffer 3 as x. The reset clears the pointers and they wrap
-# after buffer 2, so that read never happens after the reset. With the x to
-# be matched whatever it holds, the proof ended undecided with no relation
-# found between the registers.
+# its RTL reads the occupancy, PSN, fields, payload, word count and CRC of
+# buffer 3 as x. The reset clears the pointers and they wrap after buffer 2,
+# so that read never happens after the reset. With the x to be matched
+# whatever it holds, the proof ended undecided with no relation found between
+# the registers.
 EQ_UNDEFINED_READS_tro_link_tx := 1
 
 export SYN_SDC SYN_WC_LIBS SYN_BC_LIBS SYN_MACRO_LIBS SYN_DONT_USE
