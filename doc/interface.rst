@@ -279,9 +279,25 @@ Alignment markers
 
 Each path's transmit stream is a repeating period of one marker beat and
 then 1,024 data beats (128 blocks of 8 beats). In the marker beat lane l
-carries the 128-bit pattern ``TRO_AM_LANE<l>`` of ``rtl/tro_defs.vh``, bit i
-of the pattern in lane bit i. The first beat that a path sends after it is
-powered is a marker beat. Reliabilities of a marker beat are ignored.
+carries the 128-bit pattern of the table below (``TRO_AM_LANE<l>`` in
+``rtl/tro_defs.vh``), bit i of the pattern in lane bit i. The first beat that
+a path sends after it is powered is a marker beat. Reliabilities of a marker
+beat are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Lane
+     - Marker pattern
+   * - 0
+     - ``0x11D827977F8E666740651D7C0AA8B9B9``
+   * - 1
+     - ``0xEE5112E0A98B4ABE0DEBCBA7329A6925``
+   * - 2
+     - ``0x6C4513C9919DDF130465BAF8F0B46AF1``
+   * - 3
+     - ``0xE78986CD17AA49859D0EB3CC57424E1F``
 
 Lanes arrive word-aligned, so the receive adapter compares whole 128-bit lane
 words. A lane word matches its lane's marker when at most 8 of its 128 bits
@@ -323,7 +339,10 @@ counted in valid beats, so a gap never changes it.
 
 The path's own transmitter never leaves gaps between blocks while it is up
 (see `Transmit fill`_), but the PHY can still hold ``m_tx_ready`` low on any
-beat, and the receive side must accept gaps from any partner.
+beat, for at most 48 cycles in a row, and the receive side must accept gaps
+from any partner. A frame held by such a stall keeps the credit counts and
+link-state word it was started with, so the timing rules count the stall as
+part of the frame's flight (see `Timing rules`_).
 
 Code block
 ----------
@@ -715,6 +734,8 @@ A flit, data or control, carries one ACK record and one credit count in
 its header. A path alternates ``CREDIT_VC`` between 0 and 1 from one flit to
 the next. Which record a header carries, and which chunk, is free, as long as
 the record is the current one for that position when the flit is built.
+When no position of the bundle has a record, the header carries the path's
+own position with ``ACK_BASE``, ``ACK_NAK`` and ``ACK_MAP`` zero.
 
 Link-state word
 ~~~~~~~~~~~~~~~
@@ -848,8 +869,10 @@ path it goes out on, and keeps its BSN.
 Sequence comparisons are modular. For an n-bit number, let D = (a - b) mod 2^n.
 Then a is newer than b when D lies in 1 to 2^(n-1) - 1, and older otherwise,
 unless D is zero. The wrap-aware maximum of a and b is a when a is newer, and
-b otherwise. ACK bases, PSN_LOW, credit counts and link-state counters are
-merged this way, because a value can arrive late on another path.
+b otherwise. ACK bases, credit counts and link-state counters are merged
+this way, because a value can arrive late on another path. A ``PSN_LOW`` is
+compared with the receive window's base instead (see `Receive window and ACK
+records`_).
 
 Which flits update what
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,11 +896,11 @@ it updates then depends on how it was decoded.
      - Yes (data, current epoch)
      - Yes, when its epoch is current
      - No
-   * - ACK record, credit count, ``RX_HEALTH``
-     - Yes
+   * - ACK record, credit count, ``RX_HEALTH``, ``PSN_LOW``
+     - Yes, when its epoch is current
      - Ignored
      - Ignored
-   * - Link-state word and ``PSN_LOW``
+   * - Link-state word
      - Yes
      - Ignored
      - Ignored
@@ -893,18 +916,18 @@ maximum wrongly, so they are dropped as if they had been lost on the line.
 Receive window and ACK records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The receiver keeps, for each path that is up, the path's receive epoch, the
-partner's ``PSN_LOW`` (the wrap-aware maximum over the path's hard-decoded
-flits), a base and a 64-entry map of received PSNs.
+The receiver keeps, for each path that is up, the path's receive epoch, a
+base and a 64-entry map of received PSNs.
 
 * A data flit whose epoch is the receive epoch marks its PSN received once the
-  flit store has stored or discarded it. Its ``PSN_LOW`` is merged first, so
+  flit store has stored or discarded it. Its ``PSN_LOW`` is applied first, so
   that its own PSN is already inside the window when it is marked. A flit that the store drops as over
   credit is not marked. A PSN outside the 64 entries from the base is not
   marked, and its flit is still offered to the flit store. This happens to a
   soft result whose flit the sender has already replayed elsewhere.
-* The base is the oldest PSN, at or after ``PSN_LOW``, that has not been
-  received. The map always covers the 64 PSNs from the base.
+* The base is the oldest PSN that has not been received. A ``PSN_LOW`` from
+  1 to 63 ahead of the base moves the base up to it, and any other
+  ``PSN_LOW`` is ignored. The map always covers the 64 PSNs from the base.
 * The record of a path carries the receive epoch, the base, the map and the
   NAK bit. The NAK bit is set when a PSN newer than the base has been received,
   or the newest control flit on the path showed a next PSN newer than the base,
@@ -1178,8 +1201,8 @@ The receiver keeps the newest counter it has applied for the bundle.
 * A word with ``RESTART`` set for the position of the path that carried it, or
   with ``INIT`` set, is applied whatever its counter, and its counter becomes
   the newest. This lets one end be reset alone.
-* Any other word is ignored, except its ``PSN_LOW``, which always merges into
-  the carrying path's receive window.
+* Any other word is ignored, except its ``PSN_LOW``, which is still applied
+  to the carrying path's receive window.
 
 Applying a word updates the partner's park intent, transmit state and restart
 flag for all positions.
@@ -1364,6 +1387,14 @@ checks. Software must keep them when it changes the defaults.
      - 4 timeouts
      - Once the sender's PSNs run 64 or more ahead of the receiver's base,
        the receive window never catches up and the path only times out
+   * - A stall of ``m_tx_ready`` counts as part of its frame's flight. The
+       flights of a bundle's paths, stalls included, differ by at most 112
+       cycles, and the longest stays about 240 cycles. The PHY therefore
+       holds ``m_tx_ready`` low for at most 48 cycles in a row, which leaves
+       64 cycles for the skew of the lines
+     - n/a
+     - A link-state word arrives later than the change counter's ordering
+       allows, and a stale park intent or transmit state is applied
 
 Path states
 -----------
@@ -1420,8 +1451,9 @@ finishes::
     H = min(65535, H - ((H + 2^S - 1) >> S) + x)
 
 where corrected is the block's corrected bit count, escalated is 1 when the
-block failed its residual check, naks is the number of NAK records that this
-end set for the path since the last update, timeouts is the number of replay
+block failed its residual check, naks is the number of times the path's NAK
+bit went from clear to set at this end since the last update, as
+``NAK_SENT`` counts them, timeouts is the number of replay
 timer expiries of the path since the last update, and S, E, N and T come from
 ``HEALTH_CFG``. In steady state H is about 2^S times the mean of x. The decay
 is rounded up, so blocks with x = 0 bring H down to zero. With S = 6, for
@@ -1484,9 +1516,11 @@ Power handshake
 ``phy_pwr_req`` and ``phy_pwr_ack`` are a four-phase handshake. After
 ``phy_pwr_req`` rises, ``phy_pwr_ack`` must rise within ``POWER_TIMEOUT``
 cycles, and after it falls the acknowledgment must fall within the same time.
-A rise timeout takes the path DOWN. A fall timeout is counted and raises the
-interrupt, and the path waits for the acknowledgment to fall before it raises
-the request again. The path is powered while both are high. Its receive
+A rise timeout takes the path DOWN. It is taken at most two cycles after
+``POWER_TIMEOUT`` cycles have passed from the first cycle with
+``phy_pwr_req`` high. A fall timeout is counted and raises the interrupt, and
+the path waits for the acknowledgment to fall before it raises the request
+again. The path is powered while both are high. Its receive
 adapter then searches for lock, and its transmitter sends markers and blocks.
 In all other cases the adapter ignores ``s_rx_valid`` and ``m_tx_valid`` is
 low.
@@ -1581,7 +1615,9 @@ Errors
    * - Soft-decoded control flit
      - Discarded
    * - Hard-decoded flit of an old epoch
-     - Offered to the flit store, window and piggybacked fields ignored
+     - Offered to the flit store. Its link-state word is applied, and its
+       PSN, ``PSN_LOW``, ACK record, credit count and ``RX_HEALTH`` are
+       ignored.
    * - Duplicate BSN
      - Discarded, path ACK sent, counted
    * - Data flit beyond the granted credit
@@ -2222,10 +2258,16 @@ Health and power settings
        locked path goes DOWN
 
 
-A write of zero to a weight, a timeout, a hold time, ``DRAIN_LIMIT``,
-``RESTART_HOLDOFF`` or ``SILENCE_LIMIT`` is refused. Zero is accepted in ``HEALTH_DOWN.TIMEOUTS``,
-where it turns the consecutive-timeout rule off. With the default weights a DEGRADED path carries one seventeenth of a
-two-path bundle's new flits, under the 10% that the bad-path requirement asks.
+A write that sets any of these fields to zero is refused: ``ESC_WEIGHT``,
+``NAK_WEIGHT``, ``TIMEOUT_WEIGHT``, both ``WEIGHTS`` fields, ``HEALTH_HOLD``,
+``PARK_HOLD``, ``DRAIN_LIMIT``, ``REPLAY_TIMEOUT``, ``BUNDLE_TIMEOUT``,
+``POWER_TIMEOUT``, ``WAKE_TIMEOUT``, ``RESTART_HOLDOFF`` and
+``SILENCE_LIMIT``. Zero is accepted in ``HEALTH_DOWN.TIMEOUTS``, where it
+turns the consecutive-timeout rule off. Expiries are still counted while it
+is zero, so a value written later applies to the run of expiries since the
+last ACK. With the default weights a DEGRADED path carries one seventeenth of
+a two-path bundle's new flits, under the 10% that the bad-path requirement
+asks.
 
 Status
 ~~~~~~
@@ -2448,6 +2490,12 @@ example) and adds all of them. ``CRC_ERROR`` and ``FLIT_RX`` of one path can
 take an event from the path's own flit check and one from the soft decoders'
 flit check in the same cycle.
 
+``FLIT_TX`` counts a data flit when link transmit starts its frame, and
+``REPLAY`` counts a replay when link transmit takes it, so both count a flit
+that its path's DOWN cuts off, even before its first beat reaches
+``m_tx_data``. Such a flit is replayed and counted again on the path that
+sends it.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -2487,4 +2535,5 @@ low in the cycle after the last one clears.
      - The partner's initialization discards held flits
    * - 7
      - ``SATURATED``
-     - A counter reaches 0xFFFFFFFF
+     - A counter's value becomes 0xFFFFFFFF from a lower one, by events or by
+       a write. It is not raised again while the counter stays there.

@@ -305,3 +305,12 @@ Register block
      - Identification and status words, and the read multiplexer that merges them with the answers of the other two groups.
 
 The group numbers, word bases and spans of the map are in ``rtl/tro_csr_map.vh``.
+
+Common cells
+~~~~~~~~~~~~
+
+The common cells below are built and tested on their own as well as inside the units.
+
+``tro_fifo`` shows its head word while ``m_valid`` is high. ``s_ready`` is low whenever it is full, whatever ``m_ready`` is. In a cycle with ``clear`` high, as in reset, ``s_ready`` and ``m_valid`` are low, so nothing moves, and it is empty from the next cycle.
+
+``tro_crc32_step`` advances zlib's reflected CRC-32 register (polynomial 0xEDB88320) over ``DATA_W`` data bits, least significant bit first, with no inversion.

@@ -248,6 +248,5 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no fix. `top_link` seed 99 drives it with `RESTART_HOLDOFF` at 260 and `SILENCE_LIMIT` at 1,023, standing in for long flights by muting the line into the block for 573 cycles: the partner stays WAKING for about 5,050 cycles until the block's fourth replay timeout takes the path DOWN, after which both ends come up and every flit is delivered once and in order. The partner model has no `WAKE_TIMEOUT`, so the other ending is not shown. Writing that test found that the link-partner model took `RESTART_ACK` only from a flit of an epoch it had accepted, which the specification does not ask and which had kept the case out of reach; it now takes the answer from any control flit of the path. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
 - The flit store takes a waiting release off its port from an initialization or timeout input until the table's pulse, and discards it only with an initialization of its own input bundle (Unit interfaces, Flit store). The flit store's formal proof covers the hold and the discard with both inputs free at one bundle, and the checker in simulation at four (`a_release_fresh`, `a_handshake_live`), and the switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
-- The interface specification does not say which record a header carries when no path of the bundle has a receive epoch. The link-partner model then sends its own path's record with the epoch inverted, so that the block ignores it.
 - Layout does not cover the soft decoder's own logic. The soft decoder takes no size parameter and is laid out by its submodules and the stages of its SISO unit, so `make pnr` does not cover the logic outside them nor its array (155,834 cells of flops with no submodule and no size parameter), which it lists as skipped. Laying it out would need the submodules as placed blocks with abstracts, which this flow does not build, or one run of 366,698 cells. The hard decoder (102,818 cells), link transmit (61,965) and link receive (40,534) are laid out whole as well as by their submodules, past the 40,000 cells of one piece that the requirements name for a whole block, because their own logic cannot be laid out apart from their submodules. Until this round `make pnr` itself ran only the 22 units listed before the submodule lists of `pnr/units.mk` and left the submodules out, because the list was expanded where it was defined; the rows above were run one by one. It now runs all 41, and the whole `make pnr` has not been run in one go. Hold repair runs on estimated wires, and on the extracted wires of the final report the clock tree's spread, and with it the span of the port clock, comes out otherwise, by up to some 25 ps: the receive adapter, the soft hold RAM and the hard decoder's escalation aim hold 40 ps past zero to cover that, which costs hold buffers (18,811 of the receive adapter's 48,422 cells, where 25 ps needed 14,369 and fell 0.2 ps short), and the stock flow has no hold repair on the routed wires. The clock gate's equivalence proof runs with the glitch rule off. The soft flit check, link receive and its payload RAM, link transmit, and the switch scheduler at its reduced size are proved with the RTL's x of reads past an array taken as any value, in `make pnr` and, for the first three, in `make eq`, so the proof says nothing of what the netlist gives there; that the soft flit check and link receive never read words 6 and 7 of their payload buffers after the reset is asserted in simulation only, that link transmit's buffer pointers never reach 3 rests on reading its RTL, and the switch scheduler reads past its arrays only for slots and bundles that its reduced size does not have. That setting covers every x of the unit's RTL, and in these units the reads past an array are the only ones the proofs reported.
 - At gate level the top bench checks the block only at its ports and through its scoreboard. The top checker is left out because it reads signals inside the block, the unit checkers and the soft commit monitors have no module of a flat netlist to bind to, and closure tests 8 and 9 (seeds 96 and 97) are compiled out by `TRO_GATE_LEVEL`. Before this round the gate-level runner kept the receive adapter's checker in the adapter's netlist run, although its bind connects four internal registers that the netlist does not have. It now leaves out every checker whose bind names anything but the netlist's ports. Every seed of the datapath benches and the top bench's seed 1 were run at gate level, each with its own `make build/gls/BENCH/SEED.result`, not as one `make gls`. Two limits of a gate-level run from X come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking any that no reset sets to power up with that value, so such bits never start unknown in the netlist. It also reports reads that can pass the end of an array (in link transmit's frame buffers and in the 1R1W RAM wrapper's six-word flop form), where the RTL gives X and the netlist any value.
