@@ -228,6 +228,8 @@ The reorder can release a commit in the cycle it is classified, so its release c
 Soft decoding
 ~~~~~~~~~~~~~
 
+The escalation queue writes the copies of all paths through one write port, a word a cycle. ``s_esc_ready`` is high only for the path that owns the port, and a copy owns it from its first word to its last word or its abort, also in cycles in which the path has no word to offer. The port then goes to the open copy that was granted first, and copies granted in one cycle take it in the round-robin order of their requests. A copy granted in cycle G while the port is free owns it from G + 2, and a copy that waits owns it from the cycle after the last word or abort of the copy before. For example, three paths granted in one cycle copy their blocks one after another, so the first copies finish within their hold time and only the last may be abandoned.
+
 The queue loads a decoder with eight hold words in beat order (``m_load_valid`` of that decoder, shared beat, data and tag). The tag is ``{path, escalation tag}``. The decoder returns eight frame beats with the tag, ``m_out_ok`` and the number of half-iterations it ran. The soft flit check sends one event per result to the path named in the tag, after the store's outcome of a data flit. ``TRO_SOFT_DATA`` is set for a data flit that passed the CRC, was kept and was not beyond credit, and ``TRO_SOFT_OK`` for a decode that succeeded.
 
 The soft flit check takes a decoder's beat in the cycle in which ``m_out_valid`` and ``m_out_ready`` are both high, and registers it before the CRC and the payload buffer see it. ``m_out_ready`` depends only on the decoders' valids and the check's own registers (the decoder whose frame is open, and whether a result entry is free), and no decoder output reaches the CRC or the buffer in the cycle it is taken. Once beat 0 of a decoder is taken, the check is ready for that decoder alone until its beat 7. The store request of a result, or the event of a result that is not stored, comes five cycles after its beat 7 is taken at the earliest, and later when the result waits behind the one before it.

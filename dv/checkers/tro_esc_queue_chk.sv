@@ -56,8 +56,17 @@ module tro_esc_queue_chk #(
   int load_block;
   int expected_load_beat;
   longint entry_seq[ENTRIES];
+  logic [PATHS-1:0] ready_before;
+  logic [PATHS-1:0] copy_ends;
 
   assign load_accept = m_load_valid & m_load_ready;
+
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) begin
+      copy_ends[p] = s_esc_abort[p] ||
+          (s_esc_valid[p] && s_esc_ready[p] && s_esc_beat[p*BEAT_W+:BEAT_W] == LAST_BEAT);
+    end
+  end
 
   function automatic int find_copy(int path);
     for (int k = 0; k < blocks.size(); k++) begin
@@ -81,6 +90,7 @@ module tro_esc_queue_chk #(
       cycle = 0;
       load_block = -1;
       expected_load_beat = 0;
+      ready_before = '0;
     end else begin
       cycle++;
 
@@ -113,6 +123,27 @@ module tro_esc_queue_chk #(
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (granted_entries[entry]) entry_seq[entry] = cycle;
       end
+
+      // The write port goes to the oldest open copy
+      for (int p = 0; p < PATHS; p++) begin
+        if (s_esc_ready[p] && !ready_before[p]) begin
+          int k;
+          k = find_copy(p);
+          for (int m = 0; m < blocks.size(); m++) begin
+            if (k >= 0 && m != k && !blocks[m].complete) begin
+              a_port_oldest :
+              assert (blocks[m].seq >= blocks[k].seq)
+              else
+                $error(
+                    "tro_esc_queue: write port to path %0d ahead of the older copy of path %0d",
+                    p,
+                    blocks[m].path
+                );
+            end
+          end
+        end
+      end
+      ready_before = s_esc_ready;
 
       // Copy words and aborts
       for (int p = 0; p < PATHS; p++) begin
@@ -222,6 +253,13 @@ module tro_esc_queue_chk #(
   else $error("tro_esc_queue: grants and entries given differ");
 
   // Copies
+  a_port_kept :
+  assert property (@(posedge clk) rst_n && (|(s_esc_ready & ~copy_ends)) |=> !rst_n ||
+      s_esc_ready == $past(
+      s_esc_ready
+  ))
+  else $error("tro_esc_queue: write port taken from copy %b before its end", $past(s_esc_ready));
+
   a_one_word_a_cycle :
   assert property (@(posedge clk) rst_n |-> $onehot0(s_esc_valid & s_esc_ready))
   else $error("tro_esc_queue: two copy words in one cycle");

@@ -35,8 +35,9 @@ module tro_esc_queue #(
   // Escalation queue shared by the paths. Every request is answered in its
   // first cycle: the requesters are ranked round robin and as many as there
   // are free entries are granted, the rest refused. Copies are written through
-  // a one-word register into a single-port entry RAM, one path a cycle, and
-  // complete entries are read out oldest first into whichever decoder is free.
+  // a one-word register into a single-port entry RAM, one whole copy after
+  // another, and complete entries are read out oldest first into whichever
+  // decoder is free.
 
   function integer clog2;
     input integer value;
@@ -239,7 +240,7 @@ module tro_esc_queue #(
     end
   end
 
-  // Copy words: the write port belongs to one path a cycle
+  // Copy words: the write port belongs to one path at a time
   reg  [PATHS-1:0] owner_reg;
   wire [PATHS-1:0] ready = owner_reg & copy_open_reg & {PATHS{rst_n}};
   wire [PATHS-1:0] accept = s_esc_valid & ready;
@@ -252,37 +253,45 @@ module tro_esc_queue #(
     end
   end
 
-  // Next owner. A path left waiting with a word goes first, then the owner
-  // keeps the port, then any other open copy, each round robin from the owner.
-  wire [PATHS-1:0] waiting = s_esc_valid & copy_open_reg & ~ready & ~abort;
-  wire [PATHS-1:0] staying = copy_open_reg & ~accept_last & ~abort;
-  wire [PATHS-1:0] after_owner = ~(owner_reg | (owner_reg - 1'b1));
+  // Copy age. copy_older_reg[i*PATHS+j] is set when the copy of path j was
+  // granted before that of path i, or in the same cycle and ranked ahead.
+  reg [PATHS*PATHS-1:0] copy_older_reg;
 
-  function [PATHS-1:0] pick_after;
-    input [PATHS-1:0] candidates;
-    input [PATHS-1:0] after;
-    reg [PATHS-1:0] later;
-    begin
-      later = candidates & after;
-      if (|later) begin
-        pick_after = later & (~later + 1'b1);
-      end else begin
-        pick_after = candidates & (~candidates + 1'b1);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_older_reg <= {PATHS * PATHS{1'b0}};
+    end else begin
+      for (i = 0; i < PATHS; i = i + 1) begin
+        for (j = 0; j < PATHS; j = j + 1) begin
+          if (grant[i]) begin
+            copy_older_reg[i*PATHS+j] <= (i != j) &&
+                (copy_open_reg[j] || (grant[j] && ahead_reg[i*PATHS+j]));
+          end else if (grant[j]) begin
+            copy_older_reg[i*PATHS+j] <= 1'b0;
+          end
+        end
       end
     end
-  endfunction
+  end
 
-  wire [PATHS-1:0] owner_next = (|waiting) ? pick_after(
-      waiting, after_owner
-  ) : (|(owner_reg & staying)) ? owner_reg : pick_after(
-      staying, after_owner
-  );
+  // Next owner. A copy keeps the port until its last word or its abort, and
+  // the port then goes to the oldest open copy. Copies granted together thus
+  // finish one after another, so the first of them meet their hold deadlines.
+  wire owner_keeps = |(owner_reg & copy_open_reg & ~accept_last & ~abort);
+  wire [PATHS-1:0] others = copy_open_reg & ~owner_reg & ~abort;
+  reg [PATHS-1:0] oldest_other;
+
+  always @* begin
+    for (i = 0; i < PATHS; i = i + 1) begin
+      oldest_other[i] = others[i] && !(|(copy_older_reg[i*PATHS+:PATHS] & others));
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       owner_reg <= {PATHS{1'b0}};
-    end else begin
-      owner_reg <= owner_next;
+    end else if (!owner_keeps) begin
+      owner_reg <= oldest_other;
     end
   end
 
