@@ -254,7 +254,10 @@ module tro_esc_queue #(
   end
 
   // Copy age. copy_older_reg[i*PATHS+j] is set when the copy of path j was
-  // granted before that of path i, or in the same cycle and ranked ahead.
+  // granted before that of path i, or in the same cycle and ranked ahead. A
+  // row is written at every request, not only at a grant, to keep the
+  // matrix off the answer path. The row of a refused request is never read,
+  // because its path has no open copy until a grant writes the row again.
   reg [PATHS*PATHS-1:0] copy_older_reg;
 
   always @(posedge clk) begin
@@ -263,10 +266,10 @@ module tro_esc_queue #(
     end else begin
       for (i = 0; i < PATHS; i = i + 1) begin
         for (j = 0; j < PATHS; j = j + 1) begin
-          if (grant[i]) begin
+          if (request[i]) begin
             copy_older_reg[i*PATHS+j] <= (i != j) &&
-                (copy_open_reg[j] || (grant[j] && ahead_reg[i*PATHS+j]));
-          end else if (grant[j]) begin
+                (copy_open_reg[j] || (request[j] && ahead_reg[i*PATHS+j]));
+          end else if (request[j]) begin
             copy_older_reg[i*PATHS+j] <= 1'b0;
           end
         end
