@@ -158,8 +158,9 @@ First review
      - A copy that cannot finish in time is abandoned and counted as an
        overflow, which is NAKed.
      - ``hard_decoder`` bench (hold slot overwritten during a copy and
-       before an answer), ``top_link`` seed 21 (refused and abandoned copies
-       NAKed and replayed)
+       before an answer), ``esc_queue`` bench (copies of escalations that
+       arrive in one cycle), ``top_link`` seed 21 (refused and abandoned
+       copies NAKed and replayed)
 
 Second review
 -------------

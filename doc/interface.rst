@@ -599,12 +599,23 @@ line is not held back.
 A granted block is copied from its path's soft hold memory into the entry,
 using the free cycles of the hold bank. New blocks always win the hold
 memory, so a copy that cannot finish before its hold slot is written again is
-abandoned, and the block counts as an overflow. The queue hands its entries
-to the soft decoders oldest first. A soft decoder result goes through the
-soft flit check, which writes the flit store directly and tells the path's
-link receive in one cycle. An escalation ends once, with a result,
-a refusal, an abandoned copy or a soft failure, and each of these ends the
-block's pending state.
+abandoned, and the block counts as an overflow. The queue copies one block at
+a time, in the order of the grants.
+
+Of the escalations that arrive in one cycle, the first two in the round robin
+are sure to reach a decoder at the PHY's fastest sustained rate, a block every
+9 cycles on every path, and only the first at the line rate. Both counts hold
+when the escalations find free entries and no other copy in progress. The
+line rate is the harder case. It lets a path's blocks follow 8 cycles apart,
+which shortens the hold time of the second copy, and it can place idle cycles
+where they slow the first copy. Later escalations of the cycle reach a decoder
+only when the line leaves them enough hold time.
+
+The queue hands its entries to the soft decoders oldest first. A soft decoder
+result goes through the soft flit check, which writes the flit store directly
+and tells the path's link receive in one cycle. An escalation ends once, with
+a result, a refusal, an abandoned copy or a soft failure, and each of these
+ends the block's pending state.
 
 Flit frame
 ----------

@@ -34,6 +34,15 @@ planned, and its status changes as the tests land.
      - runs
      - Directed and random blocks from the model, escalation handshake,
        abort, restart, reset, random start state
+   * - Escalation copy bench (``esc_queue``)
+     - runs
+     - Eight soft holds and the queue, with escalations whose blocks end in
+       one cycle: at the PHY's fastest sustained rate every placement of the
+       idle cycles that matters to two copies, and at the line rate 8-cycle
+       bursts, idle cycles that slow the first copy and random spacings,
+       each checked against the copies that the interface specification
+       gives as sure to reach a decoder. The decoders take every load beat,
+       and the unit is reset before each case, not in mid-traffic.
    * - Datapath loop bench (``datapath_loop``)
      - runs
      - Encoder into lane model into adapter and decoder, skew, gaps, noise,
@@ -223,8 +232,8 @@ Unit tests
    * - Escalation queue
      - Full queue refusal, simultaneous requests for the last entry,
        abandoned copy, oldest-first dispatch
-     - Gap: no bin. The queue runs only in the top bench, which has no
-       covergroup of it yet. The hard decoder's side of a refusal and of a
+     - Gap: no bin. The queue runs in the top bench and in the escalation
+       copy bench, and neither has a covergroup of it yet. The hard decoder's side of a refusal and of a
        grant in the request's first cycle is ``hard_decoder_cg``
        ``esc_refuse`` and ``esc_same_cycle_answer``.
    * - Link receive and flit check

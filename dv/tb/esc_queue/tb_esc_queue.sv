@@ -1,0 +1,526 @@
+// Testbench of the escalation copies: eight soft holds and the queue
+
+`include "tro_defs.vh"
+`include "tro_bench.svh"
+
+module tb_esc_queue;
+
+  localparam int Paths = `TRO_PATHS;
+  localparam int Entries = `TRO_ESC_ENTRIES;
+  localparam int Decoders = `TRO_SOFT_DECODERS;
+  localparam int Beats = `TRO_BLOCK_BEATS;
+  localparam int BeatW = `TRO_BEAT_IDX_W;
+  localparam int HoldW = `TRO_HOLD_W;
+  localparam int TagW = `TRO_ESC_TAG_W;
+  localparam int SoftTagW = `TRO_SOFT_TAG_W;
+  localparam int ArrivalW = `TRO_ARRIVAL_W;
+  localparam int HoldSlots = 6;
+  localparam int HoldSlotW = 3;
+
+  // The hard decoder's verdict comes 18 cycles after a block's beat 7 (unit
+  // interfaces, Hard decoder), and block 6 of a path overwrites block 0
+  localparam int VerdictCycles = 18;
+  localparam int CaseBlocks = HoldSlots + 2;
+  localparam int CaseCycles = 200;
+  localparam int WatchdogCycles = 5000000;
+
+  // Copies sure to reach a decoder, from the interface specification,
+  // Escalation, for escalations that arrive in one cycle
+  localparam int SureSustained = 2;
+  localparam int SureLineRate = 1;
+
+  localparam int RandomCases = 250;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  `TRO_BENCH_CHECKS("esc_queue")
+  `TRO_BENCH_FINISH("esc_queue", passed, failed)
+  `TRO_BENCH_WATCHDOG("esc_queue", cycle, WatchdogCycles, passed, failed)
+
+  // Soft holds and the queue
+  logic [Paths-1:0] hold_valid;
+  logic [Paths*BeatW-1:0] hold_beat;
+  logic [Paths*HoldSlotW-1:0] hold_slot;
+  logic [Paths*HoldW-1:0] hold_data;
+  logic [Paths-1:0] push_valid;
+  logic [Paths*HoldSlotW-1:0] push_slot;
+  logic [Paths*TagW-1:0] push_tag;
+
+  logic [Paths-1:0] esc_req;
+  logic [Paths*TagW-1:0] esc_tag;
+  logic [Paths-1:0] esc_grant;
+  logic [Paths-1:0] esc_refuse;
+  logic [Paths-1:0] esc_valid;
+  logic [Paths-1:0] esc_ready;
+  logic [Paths*BeatW-1:0] esc_beat;
+  logic [Paths*HoldW-1:0] esc_data;
+  logic [Paths-1:0] esc_abort;
+  logic [Paths-1:0] drop_valid;
+  logic [Paths*ArrivalW-1:0] drop_arrival;
+
+  logic [Decoders-1:0] load_valid;
+  logic [BeatW-1:0] load_beat;
+  logic [HoldW-1:0] load_data;
+  logic [SoftTagW-1:0] load_tag;
+  logic [2:0] occupancy;
+  logic refuse_status;
+  logic [3:0] refuse_count;
+
+  for (genvar path = 0; path < Paths; path++) begin : g_path
+    tro_hd_escalation #(
+        .HOLD_SLOTS (HoldSlots),
+        .HOLD_SLOT_W(HoldSlotW)
+    ) u_escalation (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .restart         (1'b0),
+        .s_hold_valid    (hold_valid[path]),
+        .s_hold_slot     (hold_slot[path*HoldSlotW+:HoldSlotW]),
+        .s_hold_beat     (hold_beat[path*BeatW+:BeatW]),
+        .s_hold_data     (hold_data[path*HoldW+:HoldW]),
+        .s_push_valid    (push_valid[path]),
+        .s_push_slot     (push_slot[path*HoldSlotW+:HoldSlotW]),
+        .s_push_tag      (push_tag[path*TagW+:TagW]),
+        .m_esc_req       (esc_req[path]),
+        .m_esc_tag       (esc_tag[path*TagW+:TagW]),
+        .m_esc_grant     (esc_grant[path]),
+        .m_esc_refuse    (esc_refuse[path]),
+        .m_esc_valid     (esc_valid[path]),
+        .m_esc_ready     (esc_ready[path]),
+        .m_esc_beat      (esc_beat[path*BeatW+:BeatW]),
+        .m_esc_data      (esc_data[path*HoldW+:HoldW]),
+        .m_esc_abort     (esc_abort[path]),
+        .esc_drop_valid  (drop_valid[path]),
+        .esc_drop_arrival(drop_arrival[path*ArrivalW+:ArrivalW])
+    );
+  end
+
+  // Both decoders are idle and take every load beat
+  tro_esc_queue #(
+      .PATHS   (Paths),
+      .ENTRIES (Entries),
+      .DECODERS(Decoders)
+  ) u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_esc_req        (esc_req),
+      .s_esc_tag        (esc_tag),
+      .s_esc_grant      (esc_grant),
+      .s_esc_refuse     (esc_refuse),
+      .s_esc_valid      (esc_valid),
+      .s_esc_ready      (esc_ready),
+      .s_esc_beat       (esc_beat),
+      .s_esc_data       (esc_data),
+      .s_esc_abort      (esc_abort),
+      .m_load_valid     (load_valid),
+      .m_load_ready     ({Decoders{1'b1}}),
+      .m_load_beat      (load_beat),
+      .m_load_data      (load_data),
+      .m_load_tag       (load_tag),
+      .occupancy        (occupancy),
+      .stat_refuse      (refuse_status),
+      .stat_refuse_count(refuse_count)
+  );
+
+  // Hold word of a beat, unique to its path, block and beat
+  function automatic logic [HoldW-1:0] hold_word(int path, int block, int beat);
+    logic [15:0] label;
+    label = 16'(path * 256 + block * 16 + beat + 16'h5a00);
+    return {(HoldW / 16) {label}};
+  endfunction
+
+  // Case schedule: the block and beat that each path writes in each cycle
+  int beat_at[Paths][CaseCycles];
+  int block_at[Paths][CaseCycles];
+  int last_beat_cycle[Paths];
+  bit escalated[Paths];
+
+  // Outcome of each escalation, and the case cycle of its last copy word
+  bit loaded[Paths];
+  bit dropped[Paths];
+  int last_word[Paths];
+  int case_cycle;
+
+  // Loads and drops
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (|load_valid) begin
+        int path;
+        path = int'(load_tag[SoftTagW-1-:3]);
+        if (load_data != hold_word(path, 0, int'(load_beat))) begin
+          fail_check($sformatf(
+                     "path %0d load beat %0d data differs from its hold word", path, load_beat));
+        end
+        if (load_beat == BeatW'(Beats - 1)) loaded[path] = 1'b1;
+      end
+      for (int path = 0; path < Paths; path++) begin
+        if (drop_valid[path]) dropped[path] = 1'b1;
+        if (esc_valid[path] && esc_ready[path] && esc_beat[path*BeatW+:BeatW] == BeatW'(Beats - 1))
+          last_word[path] = case_cycle;
+      end
+    end
+  end
+
+  function automatic void clear_schedule();
+    for (int path = 0; path < Paths; path++) begin
+      for (int t = 0; t < CaseCycles; t++) begin
+        beat_at[path][t]  = -1;
+        block_at[path][t] = -1;
+      end
+      escalated[path] = 1'b0;
+    end
+  endfunction
+
+  // One block of a path in the cycles from start, with idle cycles at the
+  // offsets set in idle
+  function automatic void place_block(int path, int block, int start, bit idle[]);
+    int beat;
+    beat = 0;
+    for (int offset = 0; beat < Beats; offset++) begin
+      if (offset >= idle.size() || !idle[offset]) begin
+        beat_at[path][start+offset]  = beat;
+        block_at[path][start+offset] = block;
+        if (beat == Beats - 1) begin
+          if (block == 0) last_beat_cycle[path] = start + offset;
+        end
+        beat++;
+      end
+    end
+  endfunction
+
+  // Fastest sustained rate: a block every 9 cycles, with its one idle cycle
+  // at offset idle_offset[path][block] of its window (8 leaves it after beat
+  // 7). A path whose block 0 has no idle cycle inside starts a cycle later,
+  // so beat 7 of block 0 comes in cycle 8 on every path.
+  function automatic void sustained_schedule(int idle_offset[Paths][CaseBlocks]);
+    bit idle  [];
+    int phase;
+    for (int path = 0; path < Paths; path++) begin
+      phase = (idle_offset[path][0] == Beats) ? 1 : 0;
+      for (int block = 0; block < CaseBlocks; block++) begin
+        idle = new[Beats + 1];
+        foreach (idle[offset]) idle[offset] = (offset == idle_offset[path][block]);
+        place_block(path, block, phase + 9 * block, idle);
+      end
+    end
+  endfunction
+
+  // Line rate: blocks at least 8 cycles apart, each window of spacing[path][block]
+  // cycles with its idle cycles at random offsets. Eight blocks in 8-cycle
+  // windows are within the burst bound of the interface specification.
+  function automatic void line_rate_schedule(int spacing[Paths][CaseBlocks]);
+    bit idle[];
+    int start;
+    int idle_left;
+    int offset;
+    for (int path = 0; path < Paths; path++) begin
+      start = 0;
+      for (int block = 0; block < CaseBlocks; block++) begin
+        idle = new[spacing[path][block]];
+        foreach (idle[index]) idle[index] = 1'b0;
+        for (idle_left = spacing[path][block] - Beats; idle_left > 0;) begin
+          offset = $urandom_range(spacing[path][block] - 1);
+          if (!idle[offset]) begin
+            idle[offset] = 1'b1;
+            idle_left--;
+          end
+        end
+        place_block(path, block, start, idle);
+        start += spacing[path][block];
+      end
+    end
+  endfunction
+
+  // Paths escalated in one cycle, count of them, drawn at random or the
+  // lowest paths
+  function automatic void choose_escalated(int count, bit random_paths);
+    int path;
+    for (int chosen = 0; chosen < count;) begin
+      path = random_paths ? $urandom_range(Paths - 1) : 2 * chosen;
+      if (!escalated[path]) begin
+        escalated[path] = 1'b1;
+        chosen++;
+      end
+    end
+  endfunction
+
+  // Fewest copies that reached a decoder, by the count escalated
+  localparam int KindSustained = 0;
+  localparam int KindLineRate = 1;
+  bit quiet = 1'b0;
+
+  int sustained_fewest[Entries+1];
+  int line_rate_fewest[Entries+1];
+  int sustained_cases = 0;
+  int line_rate_cases = 0;
+
+  // Runs the schedule from reset. Every path pushes its block 0 when its
+  // verdict comes if it is escalated, and the escalated blocks end together
+  // so their verdicts come in one cycle.
+
+  task automatic run_case(input string name, input int sure, input int kind, output int reached);
+    int count;
+    int verdict_cycle;
+    int slot[Paths];
+    int ranked;
+    string outcome;
+
+    count = 0;
+    verdict_cycle = -1;
+    for (int path = 0; path < Paths; path++) begin
+      loaded[path] = 1'b0;
+      dropped[path] = 1'b0;
+      last_word[path] = -1;
+      slot[path] = 0;
+      if (escalated[path]) begin
+        count++;
+        if (verdict_cycle < 0) verdict_cycle = last_beat_cycle[path] + VerdictCycles;
+        if (last_beat_cycle[path] + VerdictCycles != verdict_cycle) begin
+          fail_check($sformatf("%s: escalated blocks end in different cycles", name));
+          return;
+        end
+      end
+    end
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    hold_valid = '0;
+    push_valid = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int t = 0; t < CaseCycles; t++) begin
+      case_cycle = t;
+      for (int path = 0; path < Paths; path++) begin
+        hold_valid[path] = beat_at[path][t] >= 0;
+        hold_beat[path*BeatW+:BeatW] = BeatW'(beat_at[path][t] < 0 ? 0 : beat_at[path][t]);
+        hold_slot[path*HoldSlotW+:HoldSlotW] = HoldSlotW'(slot[path]);
+        hold_data[path*HoldW+:HoldW] = hold_word(path, block_at[path][t], beat_at[path][t]);
+        push_valid[path] = escalated[path] && t == verdict_cycle;
+        push_slot[path*HoldSlotW+:HoldSlotW] = '0;
+        push_tag[path*TagW+:TagW] = '0;
+        if (beat_at[path][t] == Beats - 1) slot[path] = (slot[path] + 1) % HoldSlots;
+      end
+      @(negedge clk);
+    end
+    hold_valid = '0;
+    push_valid = '0;
+
+    // Every escalation ends once, and the first ones in round-robin order,
+    // lowest path first from reset, reach a decoder
+    ranked = 0;
+    reached = 0;
+    outcome = "";
+    for (int path = 0; path < Paths; path++) begin
+      if (escalated[path]) begin
+        if (loaded[path] == dropped[path]) begin
+          fail_check($sformatf(
+                     "%s: the escalation of path %0d ended %0d times",
+                     name,
+                     path,
+                     loaded[path] + dropped[path]
+                     ));
+        end else begin
+          pass_check();
+        end
+        if (loaded[path]) reached++;
+        if (ranked < sure && !loaded[path]) begin
+          fail_check($sformatf(
+                     "%s: escalation %0d of %0d (path %0d) did not reach a decoder",
+                     name,
+                     ranked + 1,
+                     count,
+                     path
+                     ));
+        end else begin
+          pass_check();
+        end
+        outcome = {outcome, $sformatf(" %0d:%s", path, loaded[path] ? "decoded" : "dropped")};
+        ranked++;
+      end
+    end
+    if (kind == KindLineRate) begin
+      line_rate_cases++;
+      if (reached < line_rate_fewest[count]) line_rate_fewest[count] = reached;
+    end else if (kind == KindSustained) begin
+      sustained_cases++;
+      if (reached < sustained_fewest[count]) sustained_fewest[count] = reached;
+    end
+    if (!quiet)
+      $display(
+          "tb_esc_queue: %s, %0d escalated, %0d reached a decoder:%s", name, count, reached, outcome
+      );
+  endtask
+
+  initial begin
+    int idle_offset[Paths][CaseBlocks];
+    int spacing[Paths][CaseBlocks];
+    int finish_pattern[int];
+    int seed;
+    int reached;
+    int second_lost;
+    int cases;
+    bit idle[];
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int count = 0; count <= Entries; count++) begin
+      sustained_fewest[count] = Paths;
+      line_rate_fewest[count] = Paths;
+    end
+    hold_valid = '0;
+    hold_beat  = '0;
+    hold_slot  = '0;
+    for (int path = 0; path < Paths; path++) hold_data[path*HoldW+:HoldW] = '0;
+    push_valid = '0;
+    push_slot  = '0;
+    push_tag   = '0;
+
+    // Sustained rate, every block with its idle cycle after beat 7 and then
+    // at each other offset on every path, one to four escalations
+    for (int offset = 0; offset <= Beats; offset++) begin
+      for (int count = 1; count <= Entries; count++) begin
+        clear_schedule();
+        foreach (idle_offset[path, block])
+        idle_offset[path][block] = (offset + Beats) % (Beats + 1);
+        sustained_schedule(idle_offset);
+        choose_escalated(count, 1'b0);
+        run_case($sformatf("sustained, idle offset %0d", (offset + Beats) % (Beats + 1)),
+                 SureSustained, KindSustained, reached);
+      end
+    end
+
+    // Two escalations at the sustained rate, every placement of the idle
+    // cycles that matter. The first copy depends only on its own path, the
+    // second on its own path and the cycle in which the first ends, so every
+    // placement on path 0 is run alone and one placement for each cycle in
+    // which its copy ends is then run against every placement on path 1.
+    // Block 0 has its idle cycle inside or after beat 7, blocks 3 to 5 meet
+    // the copies, and block 6 ends the hold time.
+    quiet = 1'b1;
+    for (int index = 0; index < 2 * 9 * 9 * 9; index++) begin
+      clear_schedule();
+      foreach (idle_offset[path, block]) idle_offset[path][block] = Beats;
+      idle_offset[0][0] = (index % 2 == 0) ? Beats : 3;
+      idle_offset[0][3] = (index / 2) % 9;
+      idle_offset[0][4] = (index / 18) % 9;
+      idle_offset[0][5] = (index / 162) % 9;
+      sustained_schedule(idle_offset);
+      escalated[0] = 1'b1;
+      run_case("sustained, path 0 alone", SureSustained, KindSustained, reached);
+      if (!finish_pattern.exists(last_word[0])) finish_pattern[last_word[0]] = index;
+    end
+    cases = 0;
+    foreach (finish_pattern[finish]) begin
+      for (int index = 0; index < 2 * 9 * 9 * 9 * 2; index++) begin
+        clear_schedule();
+        foreach (idle_offset[path, block]) idle_offset[path][block] = Beats;
+        idle_offset[0][0] = (finish_pattern[finish] % 2 == 0) ? Beats : 3;
+        idle_offset[0][3] = (finish_pattern[finish] / 2) % 9;
+        idle_offset[0][4] = (finish_pattern[finish] / 18) % 9;
+        idle_offset[0][5] = (finish_pattern[finish] / 162) % 9;
+        idle_offset[1][0] = (index % 2 == 0) ? Beats : 3;
+        idle_offset[1][3] = (index / 2) % 9;
+        idle_offset[1][4] = (index / 18) % 9;
+        idle_offset[1][5] = (index / 162) % 9;
+        idle_offset[1][6] = (index / 1458 == 0) ? Beats : 0;
+        sustained_schedule(idle_offset);
+        escalated[0] = 1'b1;
+        escalated[1] = 1'b1;
+        run_case("sustained, every placement on paths 0 and 1", SureSustained, KindSustained,
+                 reached);
+        cases++;
+      end
+    end
+    quiet = 1'b0;
+    $display("tb_esc_queue: the first copy alone ended in %0d different cycles, %0d cases of two",
+             finish_pattern.num(), cases);
+
+    // Line rate at its worst for the hold time, every block 8 cycles after
+    // the one before
+    for (int count = 1; count <= Entries; count++) begin
+      clear_schedule();
+      foreach (spacing[path, block]) spacing[path][block] = Beats;
+      line_rate_schedule(spacing);
+      choose_escalated(count, 1'b0);
+      run_case("line rate, 8-cycle burst", SureLineRate, KindLineRate, reached);
+    end
+
+    // Line rate with two idle cycles in blocks 3 and 4 of path 0, every
+    // placement, while path 2 runs the 8-cycle burst. Idle cycles slow the
+    // first copy, so the second, whose hold time is the burst's, can be lost.
+    quiet = 1'b1;
+    second_lost = 0;
+    cases = 0;
+    for (int first = 0; first < 10 * 10; first++) begin
+      for (int second = 0; second < 10 * 10; second++) begin
+        if (first / 10 < first % 10 && second / 10 < second % 10) begin
+          clear_schedule();
+          foreach (spacing[path, block]) spacing[path][block] = Beats;
+          spacing[0][3] = Beats + 2;
+          spacing[0][4] = Beats + 2;
+          line_rate_schedule(spacing);
+          for (int t = 3 * Beats; t < 3 * Beats + 2 * (Beats + 2); t++) begin
+            beat_at[0][t]  = -1;
+            block_at[0][t] = -1;
+          end
+          for (int block = 3; block <= 4; block++) begin
+            idle = new[Beats + 2];
+            foreach (idle[offset]) begin
+              idle[offset] = (block == 3) ? (offset == first / 10 || offset == first % 10) :
+                  (offset == second / 10 || offset == second % 10);
+            end
+            place_block(0, block, 3 * Beats + (block - 3) * (Beats + 2), idle);
+          end
+          choose_escalated(2, 1'b0);
+          run_case("line rate, idle cycles on path 0", SureLineRate, KindLineRate, reached);
+          if (reached < 2) second_lost++;
+          cases++;
+        end
+      end
+    end
+    quiet = 1'b0;
+    $display(
+        "tb_esc_queue: line rate, idle cycles on path 0: the second copy lost in %0d of %0d cases",
+        second_lost, cases);
+
+    // Random idle offsets and spacings on random paths
+    for (int index = 0; index < RandomCases; index++) begin
+      int count;
+      count = $urandom_range(Entries, 2);
+      clear_schedule();
+      foreach (idle_offset[path, block]) idle_offset[path][block] = $urandom_range(Beats);
+      sustained_schedule(idle_offset);
+      choose_escalated(count, 1'b1);
+      run_case($sformatf("sustained, random case %0d", index), SureSustained, KindSustained,
+               reached);
+
+      clear_schedule();
+      foreach (spacing[path, block]) begin
+        spacing[path][block] = (block == 0) ? Beats :
+            Beats + (($urandom_range(3) == 0) ? $urandom_range(3, 1) : 0);
+      end
+      line_rate_schedule(spacing);
+      choose_escalated(count, 1'b1);
+      run_case($sformatf("line rate, random case %0d", index), SureLineRate, KindLineRate, reached);
+    end
+
+    for (int count = 1; count <= Entries; count++) begin
+      $display(
+          "tb_esc_queue: %0d escalated in one cycle: at least %0d reached a decoder at the sustained rate, %0d at the line rate",
+          count, sustained_fewest[count], line_rate_fewest[count]);
+    end
+    $display("tb_esc_queue: %0d sustained and %0d line-rate cases", sustained_cases,
+             line_rate_cases);
+    finish_test();
+  end
+
+endmodule

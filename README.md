@@ -30,7 +30,7 @@ Every unit is built and joined at the top, and the block carries traffic end to 
 | Link receive: streamed store writes, flit check, receive window and NAK rule, pending blocks, piggybacked fields, the per-path event that restarts the silence timer | `rtl/path/tro_link_rx.v`, `tro_lrx_*.v` | `dv/tb/link_rx`, `top_link` |
 | Link transmit: back-to-back frames with control fill, three payload buffers that read the next flit a block ahead, cut-through reads, replay reads, headers, CRC | `rtl/path/tro_link_tx.v`, `tro_ltx_*.v` | `top_link` |
 | Replay buffer: 32 data entries in SRAM, 64-entry PSN window, merged ACK updates, generations, replay marks offered in round robin, timer, occupancy | `rtl/path/tro_replay_buffer.v`, `tro_rb_*.v` | `dv/tb/replay_buffer`, `top_link`, formal proofs |
-| Escalation queue and soft flit check, which registers each decoder beat before its CRC and payload buffer, and keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `top_link` (seeds 20 to 27, 80 and 81) |
+| Escalation queue and soft flit check, which registers each decoder beat before its CRC and payload buffer, and keeps a flit only if its bundle ran from the slot grant to the commit | `rtl/core/tro_esc_queue.v`, `tro_soft_rx.v` | `dv/tb/esc_queue`, `top_link` (seeds 20 to 27, 80 and 81) |
 | Soft decoder: four pipelined row SISO units, syndrome check, early stop | `rtl/core/tro_soft_decoder.v`, `tro_sd_*.v` | `dv/tb/soft_decoder`, `top_link` |
 | Flit store: two bank groups, reorder windows, credits with reservations and shared credits that follow demand, in-order release, discards | `rtl/core/tro_flit_store.v`, `tro_fs_*.v` | `dv/tb/flit_store`, `top_link` (seed 98 for the credit loop at full load), formal proof |
 | Switch scheduler with its backlog per output and VC, and multipath scheduler with registered room and the replay path chosen by state, health figure and round robin | `rtl/core/tro_switch_sched.v`, `tro_multipath_sched.v` | `top_link` (seeds 93 and 94 for the replay choice) |
@@ -100,7 +100,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Link receive (changed) | 40,565 | 0 | 6,010 | 29 ps | 90 ps |
 | Link transmit (changed) | 61,965 | 0 | 8,929 | 8 ps | 110 ps |
 | Replay buffer (changed: expiry compare from a register) | 34,040 | 2 | 9,901 | 53 ps (66 ps before, 0 ps at the start of the round) | 36.1 ps (42.5 ps before, 10.9 ps at the start of the round) |
-| Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
+| Escalation queue (changed: a copy keeps the write port until it ends) | 22,367 | 8 | 15,312 | 29 ps (21 ps on the tree before; 49 ps in the previous round) | 38.9 ps (28.8 ps on the tree before; 85 ps in the previous round) |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
 | Flit store (changed: credit zeroing reported to the path manager) | 219,448 | 24 | 96,330 | 7 ps (15 ps on the tree before) | 25.4 ps (9.3 ps on the tree before) |
