@@ -196,6 +196,16 @@ module tb_esc_queue;
     end
   endfunction
 
+  // Idle offsets of one path from a placement number: block 0 with its idle
+  // cycle after beat 7 or inside, and blocks 3 to 5 at any offset
+  function automatic void place_idle(ref int idle_offset[Paths][CaseBlocks], input int path,
+                                     input int placement);
+    idle_offset[path][0] = (placement % 2 == 0) ? Beats : 3;
+    idle_offset[path][3] = (placement / 2) % 9;
+    idle_offset[path][4] = (placement / 18) % 9;
+    idle_offset[path][5] = (placement / 162) % 9;
+  endfunction
+
   // Fastest sustained rate: a block every 9 cycles, with its one idle cycle
   // at offset idle_offset[path][block] of its window (8 leaves it after beat
   // 7). A path whose block 0 has no idle cycle inside starts a cycle later,
@@ -409,10 +419,7 @@ module tb_esc_queue;
     for (int index = 0; index < 2 * 9 * 9 * 9; index++) begin
       clear_schedule();
       foreach (idle_offset[path, block]) idle_offset[path][block] = Beats;
-      idle_offset[0][0] = (index % 2 == 0) ? Beats : 3;
-      idle_offset[0][3] = (index / 2) % 9;
-      idle_offset[0][4] = (index / 18) % 9;
-      idle_offset[0][5] = (index / 162) % 9;
+      place_idle(idle_offset, 0, index);
       sustained_schedule(idle_offset);
       escalated[0] = 1'b1;
       run_case("sustained, path 0 alone", SureSustained, KindSustained, reached);
@@ -423,14 +430,8 @@ module tb_esc_queue;
       for (int index = 0; index < 2 * 9 * 9 * 9 * 2; index++) begin
         clear_schedule();
         foreach (idle_offset[path, block]) idle_offset[path][block] = Beats;
-        idle_offset[0][0] = (finish_pattern[finish] % 2 == 0) ? Beats : 3;
-        idle_offset[0][3] = (finish_pattern[finish] / 2) % 9;
-        idle_offset[0][4] = (finish_pattern[finish] / 18) % 9;
-        idle_offset[0][5] = (finish_pattern[finish] / 162) % 9;
-        idle_offset[1][0] = (index % 2 == 0) ? Beats : 3;
-        idle_offset[1][3] = (index / 2) % 9;
-        idle_offset[1][4] = (index / 18) % 9;
-        idle_offset[1][5] = (index / 162) % 9;
+        place_idle(idle_offset, 0, finish_pattern[finish]);
+        place_idle(idle_offset, 1, index);
         idle_offset[1][6] = (index / 1458 == 0) ? Beats : 0;
         sustained_schedule(idle_offset);
         escalated[0] = 1'b1;
