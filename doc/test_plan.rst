@@ -671,6 +671,37 @@ the one the partner model reports.
        (below), block replays on the other three paths at least as many as
        lost flits, at least one replay timeout of path 1 per blackout, path
        1 never DOWN, and the partner's own lost flits replayed.
+   * - 116
+     - ``release_soft_other_bundle``
+     - Bundle 1 alone on paths 6 and 7, no path in bundle 0, light traffic
+       on clean lines. Three data blocks that fail the residual check and
+       that the soft decoder recovers (``soft_square.hex``) are sent one at
+       a time, alternating between the two positions. The block and the
+       partners are then reset, and the same runs with bundle 2 on paths 2
+       and 3 and with bundle 3 on paths 4 and 5, so each bundle has the
+       first soft result after a reset. Checks: the bound checkers, the
+       scoreboard of each placement, every escalation decoded
+       (``ESCALATED`` = ``SOFT_OK`` = 3, no ``SOFT_FAIL`` or ``OVERFLOW``)
+       once nothing is pending, ``FLIT_RX`` equal to the flits sent, and no
+       duplicate, NAK or replay.
+   * - 117
+     - ``release_escalation_burst``
+     - Four bundles of two paths with full traffic, no lane skew and every
+       line into the block on one shared beat pattern, so all blocks start
+       in the same cycles. The partners on paths 0, 2, 4 and 6 damage the
+       next data block of each at once (``soft_square.hex``), with the
+       queue and both decoders idle. Three at once and four at once at one
+       block every 9 cycles, each with the line's empty cycle after every
+       one of the eight beats in turn, then three and four at once twice at
+       the line rate (77.9% of cycles, spread evenly), then one and two at
+       once twice at one block every 9 cycles. Checks per burst: the start
+       cycles of the damaged blocks at the block's port are equal, one
+       escalation on each chosen path and none elsewhere, nothing pending
+       and the queue empty afterwards, ``ESCALATED`` = ``SOFT_OK`` +
+       ``SOFT_FAIL`` + ``OVERFLOW`` on every path, no ``SOFT_FAIL``, at
+       least the expected number decoded (below), ``ESC_REFUSED``
+       unchanged, and each partner's NAKs equal to its bundle's lost
+       copies. The scoreboard covers the replays of lost copies.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.
@@ -697,6 +728,18 @@ trip for each open entry ahead of it. It waits at most 1,600 + 1,200 + 535
 240 cycles, while the bench's lines are far shorter, so they are loose and
 catch only a replay that waits far too long, such as one starved by
 entries that are marked again ahead of it.
+
+Seed 117 expects at least min(n, N) of n escalations of one cycle to reach
+a decoder, where N is the number that the interface specification
+(Escalation) makes sure at that rate. The hold keeps six blocks and the
+verdict comes 18 cycles after a block's last beat (Unit interfaces, Hard
+decoder). At one block every 9 cycles a hold slot is written again 54
+cycles after its block started and the verdict comes at cycle 25, so a
+granted copy has about 29 cycles for its eight words, and copies served
+one after another fit two of them. The test takes N = 2 at that rate
+(``RELEASE_SURE_FASTEST``). The line-rate figure (``RELEASE_SURE_LINE``)
+is set to 2 as well, the least it can be because every window is longer
+there. Both constants are in ``top_link_release_soft.svh``.
 
 Review cases
 ------------
