@@ -16,10 +16,10 @@ localparam logic [`TRO_BEAT_W-1:0] RELEASE_MARKER_BEAT = {
 // At the fastest rate a hold slot is written again 54 cycles after its block
 // started and the verdict comes 25 cycles after the start, so a granted copy
 // has about 29 cycles, and copies served one after another fit two of them.
-// The line-rate figure is held at the fastest rate's, the least it can be,
-// because its windows are longer.
+// At the line rate blocks can follow 8 cycles apart and idle cycles can slow
+// the first copy, so the specification promises only the first there.
 localparam int RELEASE_SURE_FASTEST = 2;
-localparam int RELEASE_SURE_LINE = 2;
+localparam int RELEASE_SURE_LINE = 1;
 
 // Shared beat pattern of the lines into the block
 
