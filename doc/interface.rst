@@ -599,12 +599,16 @@ line is not held back.
 A granted block is copied from its path's soft hold memory into the entry,
 using the free cycles of the hold bank. New blocks always win the hold
 memory, so a copy that cannot finish before its hold slot is written again is
-abandoned, and the block counts as an overflow. The queue hands its entries
-to the soft decoders oldest first. A soft decoder result goes through the
-soft flit check, which writes the flit store directly and tells the path's
-link receive in one cycle. An escalation ends once, with a result,
-a refusal, an abandoned copy or a soft failure, and each of these ends the
-block's pending state.
+abandoned, and the block counts as an overflow. A path restart abandons every
+escalation of the path whose copy has not finished, whether it still waits
+for the queue or is being copied, and each of these blocks counts as an
+overflow too. A block whose copy has finished goes on to its soft result.
+
+The queue hands its entries to the soft decoders oldest first. A soft decoder
+result goes through the soft flit check, which writes the flit store directly
+and tells the path's link receive in one cycle. An escalation ends once, with
+a result, a refusal, an abandoned copy or a soft failure, and each of these
+ends the block's pending state.
 
 Flit frame
 ----------
@@ -1571,8 +1575,9 @@ Errors
    * - Event
      - Outcome
    * - Residual syndrome after the hard passes
-     - Escalated. Refused or abandoned when no entry or hold time is left,
-       counted as an overflow. The loss is then NAKed through the gap.
+     - Escalated. Refused or abandoned when no entry or hold time is left
+       or when its path restarts, counted as an overflow. The loss is then
+       NAKed through the gap.
    * - Soft decoding ends with nonzero syndromes
      - Dropped, counted as a soft failure, NAKed through the gap
    * - CRC mismatch, or ``KIND`` 2 or 3, after either decoder
@@ -2363,7 +2368,8 @@ Counters
      - Blocks that failed the residual check
    * - 2
      - ``OVERFLOW``
-     - Escalations refused by the queue or abandoned during the copy
+     - Escalations refused by the queue or abandoned during the copy,
+       including those that a restart of the path abandons
    * - 3
      - ``SOFT_OK``
      - Soft decodings that ended with zero syndromes
@@ -2442,6 +2448,11 @@ Counters
 ``ESC_REFUSED`` counts escalation requests of all paths that found every
 queue entry taken. A copy abandoned after it was granted is not a refusal.
 Both are counted in the path's ``OVERFLOW`` counter.
+
+Every escalation ends once, so on every path ``ESCALATED`` equals the sum of
+``SOFT_OK``, ``SOFT_FAIL`` and ``OVERFLOW`` whenever none of the path's blocks
+is pending (``PATH_QUEUE.PENDING`` reads 0), as long as software has written
+none of these counters and none has saturated.
 
 A counter may see several events in one cycle (two store classifications, for
 example) and adds all of them. ``CRC_ERROR`` and ``FLIT_RX`` of one path can

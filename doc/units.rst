@@ -36,7 +36,7 @@ Hard decoder
    * - ``m_esc_*``
      - After an escalate verdict, a request tagged ``{epoch, 3'b000, arrival}``. The queue answers with one ``grant`` or ``refuse`` in a cycle where the request is high. After a grant the eight hold words follow with valid and ready.
    * - ``esc_drop_*``
-     - The escalation of this arrival ended without reaching the queue (refused, or its hold slot was needed before the copy finished).
+     - The escalation of this arrival ended without reaching the queue (refused, its hold slot was needed before the copy finished, or the path restarted). Every pulse, a restart's included, counts in the path's ``OVERFLOW`` counter.
 
 Received shortened bits are replaced with zero before decoding. A correction that points at a shortened bit, and a double error, leave the word as it is. A block whose syndromes are all zero on arrival passes unaltered.
 

@@ -971,7 +971,7 @@ module tro_top #(
       .ev_verdict           (verdict_valid),
       .ev_corrected         (verdict_corrected),
       .ev_escalate          (verdict_valid & verdict_escalate),
-      .ev_overflow          (esc_drop_valid & ~path_restart),
+      .ev_overflow          (esc_drop_valid),
       .ev_soft_ok           (soft_ok),
       .ev_soft_fail         (soft_fail),
       .ev_crc_error         (ev_crc_error),
