@@ -1046,8 +1046,10 @@ granted and not yet used by a stored flit are fewer than 16 plus the number
 of its flits stored in the previous epoch of 128 cycles. The count of unused
 credits takes a grant one cycle late, so one more shared credit can follow
 the one that reaches the limit. A VC in use is thus lent about as many
-credits as it stores in 128 cycles, which covers the credit loop. The store
-keeps ``PATHS`` + 1 slots (nine)
+credits as it stores in 128 cycles, which covers the credit loop. An
+initialization of the bundle sets the limit back to 16 and starts the count
+of stored flits again, so flits stored before it never raise the limit. The
+store keeps ``PATHS`` + 1 slots (nine)
 that are never granted, one per writer, so a streamed write always finds a
 slot before its flit is classified. A slot is freed, and its credit returned by a higher count, when
 the output's link transmit has read the flit, or when the flit is discarded

@@ -213,7 +213,7 @@ The switch keeps the downstream credit G per output bundle and VC. A credit of p
 Flit store
 ~~~~~~~~~~
 
-``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule, and so may the store's release during its hold (below). ``bundle_usable`` of b is high when b has an enabled path.
+``bundle_init`` of bundle b pulses when this end initializes b: the reorder windows and credits of input b are zeroed and their slots freed, the idle limits of its shared credits go back to 16 and their counts of stored flits to zero, and flits waiting for output b are discarded, counted with ``ev_init_discard``. ``bundle_flush`` of b pulses at b's bundle timeout: flits waiting for output b are discarded, counted with ``ev_timeout_discard``, and ``bundle_init`` of b follows in the next cycle. The switch drops its queues for output b on either pulse, and grants for b that the multipath scheduler has not yet handed to a path, and zeroes its outgoing BSNs and credits for b on ``bundle_init``. The multipath scheduler takes the OR of the two pulses on its ``bundle_init`` and drops the grants for b it holds. A grant that the switch or the multipath scheduler drops this way may be withdrawn against the stream rule, and so may the store's release during its hold (below). ``bundle_usable`` of b is high when b has an enabled path.
 
 The store zeroes the credits of input b at the table's pulse for b's initialization, not at ``bundle_init`` itself. The pulse comes at least one cycle after the input, and later while pulses of other bundles go first. ``credit_cleared`` of b is high in the cycle of that pulse, and ``credit_count`` shows b's zeroed counts from the next cycle. Link transmit builds a control flit from ``ctl_info`` and the counts of one cycle, and the partner loads its credit maximum G from the flit with ``INIT_ACK``. The path manager therefore sets ``INIT_ACK`` for b's paths only from the third cycle after the first ``credit_cleared`` of b that follows b's last ``bundle_init``, and clears it in the second cycle after answering ends. A ``credit_cleared`` in the cycle of ``bundle_init``, or of the ``bundle_flush`` before it, belongs to an earlier initialization and is ignored. At a timeout ``INIT_ACK`` is already low in the ``bundle_flush`` cycle and stays low until the zeroing that follows. For example, with ``bundle_init`` of bundle 0 in cycle 100 and no other pulse pending, ``credit_cleared`` comes in cycle 101 or 102, the counts read zero from 102 or 103, and control flits carry ``INIT_ACK`` from 104 or 105. The top's checker asserts that ``INIT_ACK`` reaches link transmit only with counts taken after the zeroing.
 

@@ -73,6 +73,8 @@ module tro_flit_store_chk #(
     input logic [BUNDLES*2-1:0] grant_last_reg,
     input logic [BUNDLES*2-1:0] credit_want,
     input logic [BUNDLES*2-1:0] credit_shared,
+    input logic [BUNDLES*2*10-1:0] idle_limit_reg,
+    input logic [BUNDLES*2*8-1:0] epoch_used_reg,
     input logic release_discard,
     input logic [8:0] release_discard_slot,
     input logic release_dropped,
@@ -422,6 +424,16 @@ module tro_flit_store_chk #(
     a_credit_cleared_after_init :
     assert property (@(posedge clk) rst_n && credit_cleared[bundle] |-> init_open[bundle])
     else $error("tro_flit_store: bundle %0d credits zeroed with no initialization", bundle);
+
+    // The idle limits and epoch counts start again with the zeroing, so
+    // flits stored before it lend nothing after it
+    a_credit_idle_restart :
+    assert property (@(posedge clk) rst_n && credit_cleared[bundle] |=>
+        idle_limit_reg[bundle*20+:20] == {2{10'd16}} && epoch_used_reg[bundle*16+:16] == '0)
+    else $error("tro_flit_store: bundle %0d idle limits %0d and %0d, epoch counts %0d and %0d after the zeroing",
+                bundle, $sampled(idle_limit_reg[bundle*20+:10]),
+                $sampled(idle_limit_reg[bundle*20+10+:10]), $sampled(epoch_used_reg[bundle*16+:8]),
+                $sampled(epoch_used_reg[bundle*16+8+:8]));
   end
 
   // The commit's one-hot window entry matches its BSN
@@ -975,6 +987,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .grant_last_reg     (u_credit.grant_last_reg),
     .credit_want        (u_credit.want_shared),
     .credit_shared      (u_credit.grant_shared),
+    .idle_limit_reg     (u_credit.idle_limit_reg),
+    .epoch_used_reg     (u_credit.epoch_used_reg),
     .release_discard    (u_reorder.release_discard),
     .release_discard_slot(u_reorder.release_discard_slot),
     .release_dropped    (u_reorder.drop),

@@ -267,8 +267,8 @@ module tro_fs_credit #(
       below_reserve_plus_next[stream_index] = settled_plus[stream_index*OUT_W+:OUT_W] < reserve_next;
       below_cap_next[stream_index] = settled_next[stream_index*OUT_W+:OUT_W] < CAP;
       below_cap_plus_next[stream_index] = settled_plus[stream_index*OUT_W+:OUT_W] < CAP;
-      idle_room_next[stream_index] = unused_next[stream_index*OUT_W+:OUT_W] <
-          idle_limit_next[stream_index*OUT_W+:OUT_W];
+      idle_room_next[stream_index] = init_stream[stream_index] ||
+          (unused_next[stream_index*OUT_W+:OUT_W] < idle_limit_next[stream_index*OUT_W+:OUT_W]);
     end
   end
 
@@ -328,17 +328,24 @@ module tro_fs_credit #(
       grant_last_reg <= grant;
       used_sum_reg <= used_sum;
 
-      // Idle limits from the flits stored in each epoch
+      // Idle limits from the flits stored in each epoch. An initialization
+      // starts the stream's limit and count again, and a flit stored before
+      // it no longer counts.
       epoch_reg <= epoch_reg + 1'b1;
       for (stream_index = 0; stream_index < STREAMS; stream_index = stream_index + 1) begin
-        idle_limit_reg[stream_index*OUT_W+:OUT_W] <= idle_limit_next[stream_index*OUT_W+:OUT_W];
-        if (epoch_reg == {EPOCH_W{1'b1}}) begin
-          epoch_used_reg[stream_index*USED_W+:USED_W] <= {
-            {(USED_W - 1) {1'b0}}, used_reg[stream_index]
-          };
-        end else if (used_reg[stream_index]) begin
-          epoch_used_reg[stream_index*USED_W+:USED_W] <=
-              epoch_used_reg[stream_index*USED_W+:USED_W] + 1'b1;
+        if (init_stream[stream_index]) begin
+          idle_limit_reg[stream_index*OUT_W+:OUT_W]   <= IDLE_BASE;
+          epoch_used_reg[stream_index*USED_W+:USED_W] <= {USED_W{1'b0}};
+        end else begin
+          idle_limit_reg[stream_index*OUT_W+:OUT_W] <= idle_limit_next[stream_index*OUT_W+:OUT_W];
+          if (epoch_reg == {EPOCH_W{1'b1}}) begin
+            epoch_used_reg[stream_index*USED_W+:USED_W] <= {
+              {(USED_W - 1) {1'b0}}, used_reg[stream_index]
+            };
+          end else if (used_reg[stream_index]) begin
+            epoch_used_reg[stream_index*USED_W+:USED_W] <=
+                epoch_used_reg[stream_index*USED_W+:USED_W] + 1'b1;
+          end
         end
       end
       room_reg <= POOL_ROOM - {1'b0, pool_taken};

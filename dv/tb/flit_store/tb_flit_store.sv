@@ -895,6 +895,17 @@ module tb_flit_store;
     end
   endfunction
 
+  // Every flit of one bundle and VC released
+  task automatic wait_released(input int stream);
+    int waited = 0;
+    while (release_next[stream] != next_bsn[stream] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 2000, $sformatf("stream %0d released up to %0d of %0d", stream,
+                                   release_next[stream], next_bsn[stream]));
+  endtask
+
   // Credit for `room` new BSNs on one bundle and VC
   task automatic wait_room(input int stream, input int room);
     int waited = 0;
@@ -1380,7 +1391,16 @@ module tb_flit_store;
     // A bundle that sends nothing after its initialization is lent only its
     // reservation or the idle base, however much of the pool is free. The
     // unused count sees a shared grant a cycle late, so one more may come.
+    // Both VCs were busy up to the initialization, which must not raise
+    // their idle limits afterwards.
+    park_out = 4'(1 << IdleBundle);
+    for (int index = 0; index < 160; index++) send_new(2 * IdleBundle + index % 2, 0);
+    drain_writers();
+    wait_released(2 * IdleBundle);
+    wait_released(2 * IdleBundle + 1);
     init_bundle(IdleBundle);
+    park_out = '0;
+    unpark();
     repeat (600) @(negedge clk);
     for (int stream = 2 * IdleBundle; stream < 2 * IdleBundle + 2; stream++) begin
       automatic int reserve = int'(cfg_reserve[stream*9+:9]);

@@ -103,7 +103,7 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
-| Flit store (changed: credit zeroing reported to the path manager) | 219,448 | 24 | 96,330 | 7 ps (15 ps on the tree before) | 25.4 ps (9.3 ps on the tree before) |
+| Flit store (changed: idle limits and epoch counts restart at an initialization) | 219,906 | 24 | 96,341 | 4 ps (7 ps on the tree before) | 100.6 ps (25.4 ps on the tree before) |
 | Switch scheduler (changed) | 79,029 | 0 | 10,519 | 49 ps (20 ps before the change) | 147.4 ps (44.6 ps before) |
 | Multipath scheduler (changed) | 6,805 | 0 | 859 | 6 ps (15 ps before the change) | 55.6 ps (4.6 ps before) |
 | Path manager (changed: link-state words as successor lists, `INIT_ACK` after the credit zeroing, a data flit ends answering) | 27,266 | 0 | 3,296 | 18 ps (12 ps at the start of the round) | 19.9 ps (15.1 ps at the start of the round) |
@@ -224,6 +224,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed. On the committed RTL the bursty window of seed 98 gave bundle 0 only 87.26% (93.38% for both bundles), with partner 0 short of credits in 149 block times, so bursts across outputs cost more than the uniform figure shows; the cause was not studied further this round.
 - Full-size timing is not closed in the last run. The whole block on the RTL as committed has 54 ps in synthesis's estimate but misses 533 MHz by 48.9 ps in the timing report (TNS -1,081.1 ps, `make synth`, unit `tro_top`), on the encoder's beat counter into its output data, the multipath scheduler's taken flags into its scores and a replay buffer's entry count into its free report, none of which changed since the runs that met the clock (design review LF-23). The best runs of the round met it with 25.6 ps and 22.5 ps (TNS 0). Each of the two runs since then showed a new worst path that had met the clock before, once after a change in another unit, and the worst of them ran through nets with slews of 400 ps or more, so the spread between runs is larger than the margin. This is the third round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps at the start of this round), and the miss stays listed with the last figure and the best one. The multipath scheduler alone has 6 ps in the estimate and 55.6 ps in the report, short of the margin that the whole block needs. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the paths between units rest on the unit port budget of the layout flow document. Hold is -23.0 ps at the fast corner before the clock tree.
 - The path manager alone has 18 ps of setup slack in synthesis's layout estimate and 19.9 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 2 ps and 1.6 ps before a data flit was made to end answering, 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
+- The flit store's timing report moves by far more than its logic changes. Five forms of the change that restarts the idle limits and epoch counts at an initialization, equal in function at full size, gave 4 to 30 ps in synthesis's estimate and -117.4 to 100.6 ps in the timing report (`make build/synth/tro_flit_store.result`), four of them negative there, on paths that do not pass through the changed logic: into the slot table's candidate address, the sweep and the reorder lookahead. In the first form the worst path runs through a net of 132 loads with a slew of 451 ps, which the timing report does not repair. The committed form has 4 ps and 100.6 ps. The store's layout and equivalence rows come from the tree before this change and were not run again.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
