@@ -115,12 +115,15 @@ module tro_soft_rx_chk #(
       expect_keep = 0;
       tracking = 0;
       window_spoiled = 0;
+      bundle = 0;
     end else begin
       // Keep tracking. A flit is kept only if its bundle ran, one cycle
       // late, with no initialization or timeout pulse from the cycle before
-      // its first request to the cycle the store took its commit.
-      bundle = int'(m_commit_desc[`TRO_COMMIT_BUNDLE]);
+      // its first request to the cycle the store took its commit. The bundle
+      // is taken at the request, because the commit port shows the next
+      // result's bundle once the commit is done.
       if (m_wr_req && !request_before) begin
+        bundle = int'(m_commit_desc[`TRO_COMMIT_BUNDLE]);
         expect_keep = steady_before[bundle];
         window_spoiled = pulse_before[bundle];
         tracking = 1;
@@ -128,6 +131,16 @@ module tro_soft_rx_chk #(
       if (tracking && !m_commit_done) begin
         expect_keep = expect_keep && steady[bundle];
         if (bundle_init[bundle] || bundle_flush[bundle]) window_spoiled = 1;
+      end
+      if (m_commit_valid) begin
+        a_commit_bundle_held :
+        assert (int'(m_commit_desc[`TRO_COMMIT_BUNDLE]) == bundle)
+        else
+          $error(
+              "tro_soft_rx: commit for bundle %0d, request for bundle %0d",
+              m_commit_desc[`TRO_COMMIT_BUNDLE],
+              bundle
+          );
       end
       if (m_commit_valid && !m_commit_done) begin
         a_commit_keep_window :
@@ -228,6 +241,7 @@ module tro_soft_rx_chk #(
         else $error("tro_soft_rx: keep %0d shown with done, %0d taken", m_commit_keep, expect_keep);
         outcome_seen = 1;
         outcome = m_commit_outcome;
+        tracking = 0;
       end
 
       // Events, one per result in order
