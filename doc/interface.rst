@@ -618,8 +618,11 @@ line is not held back.
 A granted block is copied from its path's soft hold memory into the entry,
 using the free cycles of the hold bank. New blocks always win the hold
 memory, so a copy that cannot finish before its hold slot is written again is
-abandoned, and the block counts as an overflow. The queue copies one block at
-a time, in the order of the grants.
+abandoned, and the block counts as an overflow. A path restart abandons every
+escalation of the path whose copy has not finished, whether it still waits
+for the queue or is being copied, and each of these blocks counts as an
+overflow too. A block whose copy has finished goes on to its soft result.
+The queue copies one block at a time, in the order of the grants.
 
 Of the escalations that arrive in one cycle, the first two in the round robin
 are sure to reach a decoder at the PHY's fastest sustained rate, a block every
@@ -1076,8 +1079,10 @@ granted and not yet used by a stored flit are fewer than 16 plus the number
 of its flits stored in the previous epoch of 128 cycles. The count of unused
 credits takes a grant one cycle late, so one more shared credit can follow
 the one that reaches the limit. A VC in use is thus lent about as many
-credits as it stores in 128 cycles, which covers the credit loop. The store
-keeps ``PATHS`` + 1 slots (nine)
+credits as it stores in 128 cycles, which covers the credit loop. An
+initialization of the bundle sets the limit back to 16 and starts the count
+of stored flits again, so flits stored before it never raise the limit. The
+store keeps ``PATHS`` + 1 slots (nine)
 that are never granted, one per writer, so a streamed write always finds a
 slot before its flit is classified. A slot is freed, and its credit returned by a higher count, when
 the output's link transmit has read the flit, or when the flit is discarded
@@ -1616,8 +1621,9 @@ Errors
    * - Event
      - Outcome
    * - Residual syndrome after the hard passes
-     - Escalated. Refused or abandoned when no entry or hold time is left,
-       counted as an overflow. The loss is then NAKed through the gap.
+     - Escalated. Refused or abandoned when no entry or hold time is left
+       or when its path restarts, counted as an overflow. The loss is then
+       NAKed through the gap.
    * - Soft decoding ends with nonzero syndromes
      - Dropped, counted as a soft failure, NAKed through the gap
    * - CRC mismatch, or ``KIND`` 2 or 3, after either decoder
@@ -2416,7 +2422,8 @@ Counters
      - Blocks that failed the residual check
    * - 2
      - ``OVERFLOW``
-     - Escalations refused by the queue or abandoned during the copy
+     - Escalations refused by the queue or abandoned during the copy,
+       including those that a restart of the path abandons
    * - 3
      - ``SOFT_OK``
      - Soft decodings that ended with zero syndromes
@@ -2495,6 +2502,11 @@ Counters
 ``ESC_REFUSED`` counts escalation requests of all paths that found every
 queue entry taken. A copy abandoned after it was granted is not a refusal.
 Both are counted in the path's ``OVERFLOW`` counter.
+
+Every escalation ends once, so on every path ``ESCALATED`` equals the sum of
+``SOFT_OK``, ``SOFT_FAIL`` and ``OVERFLOW`` whenever none of the path's blocks
+is pending (``PATH_QUEUE.PENDING`` reads 0), as long as software has written
+none of these counters and none has saturated.
 
 A counter may see several events in one cycle (two store classifications, for
 example) and adds all of them. ``CRC_ERROR`` and ``FLIT_RX`` of one path can
