@@ -252,6 +252,26 @@ module tro_link_partner_bfm
   watch_t replay_watch[$];
   replay_wait_t replay_waits[$];
 
+  // PSN order of the block's frames on each path, checked on every seed.
+  // The bench sets rx_unheard while it keeps a path's beats from this end,
+  // because blocks missed that way leave no trace here.
+  bit check_psn = 1'b1;
+  bit rx_unheard[PATHS];
+  int psn_errors = 0;
+  int psn_controls_matched = 0;
+  int psn_low_checked = 0;
+  int psn_naks_checked = 0;
+  int psn_skips = 0;
+  bit psn_track[PATHS];
+  bit psn_track_epoch[PATHS];
+  logic [`TRO_PSN_W-1:0] psn_expected[PATHS];
+  bit psn_after_control[PATHS];
+  bit psn_flushed[PATHS];
+  bit psn_skipped[PATHS][PSN_SPACE];
+  bit psn_skipped_epoch[PATHS];
+  logic [`TRO_PSN_W-1:0] nak_base_seen[PATHS];
+  longint data_seen_at[PATHS];
+
   loss_t loss_requests[$];
   loss_done_t losses_done[$];
   loss_t rx_loss_requests[$];
@@ -520,6 +540,8 @@ module tro_link_partner_bfm
       clear_receive_window(p);
       rx_accepted[p] = 1'b0;
       rx_epoch[p] = 1'b0;
+      forget_psn_order(p);
+      for (int x = 0; x < PSN_SPACE; x++) psn_skipped[p][x] = 1'b0;
     end
 
     ls_fields = '0;
@@ -558,6 +580,8 @@ module tro_link_partner_bfm
       far_down_at[p] = 0;
       far_up_at[p] = -1;
       rx_blackout[p] = 1'b0;
+      rx_unheard[p] = 1'b0;
+      data_seen_at[p] = -1;
       record_down_checks[p] = 0;
       record_waking_absent[p] = 0;
       far_record_back[p] = 1'b0;
@@ -1133,6 +1157,8 @@ module tro_link_partner_bfm
   task automatic settle_window(input int p);
     int shift;
     bit nak;
+    logic [`TRO_PSN_W-1:0] old_base;
+    old_base = rx_base[p];
     if (rx_psn_low_valid[p] && psn_newer(rx_psn_low[p], rx_base[p])) begin
       shift = int'(`TRO_PSN_W'(rx_psn_low[p] - rx_base[p]));
       rx_map[p] = shift >= WINDOW ? '0 : rx_map[p] >> shift;
@@ -1142,6 +1168,7 @@ module tro_link_partner_bfm
       rx_map[p] = rx_map[p] >> 1;
       rx_base[p]++;
     end
+    for (logic [`TRO_PSN_W-1:0] x = old_base; x != rx_base[p]; x++) psn_skipped[p][x] = 1'b0;
 
     // A control flit's next PSN counts only until the base reaches it, or
     // after half the PSN space it would look newer again
@@ -1152,7 +1179,17 @@ module tro_link_partner_bfm
       naks_set++;
       naks_since[p]++;
     end
+    if (nak && (!rx_nak[p] || rx_base[p] != nak_base_seen[p])) check_nak_base(p);
     rx_nak[p] = nak;
+    nak_base_seen[p] = rx_base[p];
+  endtask
+
+  // A NAK must name a PSN that the block sent on the path
+  task automatic check_nak_base(input int p);
+    if (!check_psn || rx_epoch[p] != psn_skipped_epoch[p]) return;
+    psn_naks_checked++;
+    if (psn_skipped[p][rx_base[p]]) psn_error($sformatf(
+        "path %0d: about to NAK PSN %0d, which the block never sent on the path", p, rx_base[p]));
   endtask
 
   task automatic mark_received(input int p, input logic [`TRO_PSN_W-1:0] psn);
@@ -1265,6 +1302,93 @@ module tro_link_partner_bfm
   task automatic note_request_sent(input int p, input bit epoch);
     request_last[p][epoch] = check_cycle;
     if (far_power_seen[p] && request_after_up[p][epoch] < 0) request_after_up[p][epoch] = check_cycle;
+  endtask
+
+  task automatic psn_error(input string what);
+    psn_errors++;
+    if (psn_errors <= 10) protocol_error(what);
+    else protocol_errors++;
+  endtask
+
+  task automatic forget_psn_order(input int p);
+    psn_track[p]   = 1'b0;
+    psn_flushed[p] = 1'b0;
+  endtask
+
+  // PSNs of the block's frames on one path (interface specification,
+  // Header, Link-state word and Bundle initialization exchange). A control
+  // flit names the PSN that the path's next data flit will carry, so with no
+  // block lost in between the next frame shows that PSN again. A data flit
+  // takes the path's next PSN. PSNs that the next frame passes over were
+  // never sent, so no PSN_LOW may still hold one open and no NAK may name
+  // one. From a control flit with INIT_ACK until the next data flit no PSN
+  // entry of the path is open, so PSN_LOW equals the frame's next PSN.
+  // Restart flits are left out, because the exchange sets new PSNs.
+  task automatic check_psn_order(input int p, input header_t h, input frame_t frame);
+    logic [63:0] info;
+    logic [`TRO_LINK_STATE_W-1:0] word;
+    logic [`TRO_PSN_W-1:0] low;
+    logic [`TRO_PSN_W-1:0] x;
+    bit control;
+    control = h.kind == `TRO_KIND_CONTROL;
+    info = frame[`TRO_PAYLOAD_LSB+`TRO_CTL_INFO_LSB+:64];
+    word = frame[`TRO_LINK_STATE_LSB+:`TRO_LINK_STATE_W];
+    low = word[`TRO_LS_PSN_LOW];
+    if (!control) data_seen_at[p] = check_cycle;
+    if (!check_psn || rx_unheard[p] || word[position_cfg[p]*`TRO_LS_PATH_W+`TRO_LS_RESTART] ||
+        (control && (info[`TRO_CTL_RESTART_REQ] || info[`TRO_CTL_RESTART_ACK]))) begin
+      forget_psn_order(p);
+      return;
+    end
+
+    if (control && info[`TRO_CTL_NEXT_PSN] != h.psn)
+      psn_error($sformatf("path %0d: control flit with PSN %0d in its header and NEXT_PSN %0d", p,
+                          h.psn, info[`TRO_CTL_NEXT_PSN]));
+    if (psn_skipped_epoch[p] != h.epoch) begin
+      for (int i = 0; i < PSN_SPACE; i++) psn_skipped[p][i] = 1'b0;
+      psn_skipped_epoch[p] = h.epoch;
+    end
+
+    // Against the frame before
+    if (psn_track[p] && psn_track_epoch[p] == h.epoch) begin
+      if (psn_after_control[p] && h.psn != psn_expected[p])
+        psn_error($sformatf("path %0d: a control flit named next PSN %0d, and the next %s flit shows %0d",
+                            p, psn_expected[p], control ? "control" : "data", h.psn));
+      else if (psn_newer(psn_expected[p], h.psn))
+        psn_error($sformatf("path %0d: %s flit shows PSN %0d, older than %0d after the data flit before it",
+                            p, control ? "control" : "data", h.psn, psn_expected[p]));
+      else if (psn_after_control[p] && !control)
+        psn_controls_matched++;
+      if (psn_newer(h.psn, psn_expected[p])) begin
+        psn_skips++;
+        for (x = psn_expected[p]; x != h.psn; x++) psn_skipped[p][x] = 1'b1;
+      end
+    end
+
+    // PSN_LOW against the PSNs never sent
+    for (x = low; x != h.psn && int'(`TRO_PSN_W'(h.psn - low)) <= WINDOW; x++)
+      if (psn_skipped[p][x]) begin
+        psn_error($sformatf("path %0d: %s flit with next PSN %0d shows PSN_LOW %0d, which holds PSN %0d open though it was never sent",
+                            p, control ? "control" : "data", h.psn, low, x));
+        break;
+      end
+
+    if (control && info[`TRO_CTL_INIT_ACK]) psn_flushed[p] = 1'b1;
+    if (psn_flushed[p]) begin
+      psn_low_checked++;
+      if (low != h.psn)
+        psn_error($sformatf("path %0d: %s flit after INIT_ACK shows PSN_LOW %0d with next PSN %0d",
+                            p, control ? "control" : "data", low, h.psn));
+      if (!control) psn_flushed[p] = 1'b0;
+    end
+
+    // Marks fall away long before their PSN comes round again
+    if (!control) psn_skipped[p][h.psn] = 1'b0;
+    for (int i = WINDOW - 16; i < WINDOW; i++) psn_skipped[p][`TRO_PSN_W'(h.psn + i)] = 1'b0;
+    psn_track[p] = 1'b1;
+    psn_track_epoch[p] = h.epoch;
+    psn_expected[p] = control ? h.psn : h.psn + 1'b1;
+    psn_after_control[p] = control;
   endtask
 
   // The records of a control flit from the block (interface specification,
@@ -1547,24 +1671,31 @@ module tro_link_partner_bfm
     bit credit_fresh;
 
     // A parked receiver is off
-    if (mode[p] == MODE_STANDBY) return;
+    if (mode[p] == MODE_STANDBY) begin
+      forget_psn_order(p);
+      return;
+    end
     ok = hard_decode(block, frame, corrected);
     blocks_received++;
     corrected_bits += corrected;
     update_health(p, corrected, !ok);
     if (!ok) begin
       decode_failures++;
+      forget_psn_order(p);
       return;
     end
     if (!crc_ok(frame)) begin
       crc_errors++;
+      forget_psn_order(p);
       return;
     end
     h = unpack_header(frame[`TRO_HDR_W-1:0]);
     if (h.kind != `TRO_KIND_DATA && h.kind != `TRO_KIND_CONTROL) begin
       crc_errors++;
+      forget_psn_order(p);
       return;
     end
+    check_psn_order(p, h, frame);
 
     // The block's control flits are checked whether or not they are lost here
     if (h.kind == `TRO_KIND_CONTROL) check_control_records(p, frame[`TRO_PAYLOAD_LSB+:`TRO_PAYLOAD_W]);
@@ -2227,6 +2358,7 @@ module tro_link_partner_bfm
           go_down(p);
         end
         rx_lock_seen[p] = rx_lock[p];
+        if (!rx_lock[p] || rx_unheard[p]) forget_psn_order(p);
         if (blk_valid[p]) receive_block(p, blk_data[p*BLOCK_W+:BLOCK_W]);
       end
       apply_records();

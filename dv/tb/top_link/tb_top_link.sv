@@ -391,6 +391,7 @@ module tb_top_link;
         u_partner.new_flit_path[i] = pt_new_flits[b][i];
         u_partner.record_blind[i]  = pt_blind[b][i];
         u_partner.rx_signal[i]     = pt_signal[b][i];
+        u_partner.rx_unheard[i]    = pt_deaf[b][i];
       end
       pt_up[b] = u_partner.bundle_up();
       pt_idle[b] = u_partner.idle();
