@@ -671,6 +671,24 @@ the one the partner model reports.
        (below), block replays on the other three paths at least as many as
        lost flits, at least one replay timeout of path 1 per blackout, path
        1 never DOWN, and the partner's own lost flits replayed.
+   * - 115
+     - ``release_flush_psn``
+     - Bundle 0 on two paths with clean lines and traffic of about 0.04
+       flits a cycle per VC in both directions. In each of 40 tries the
+       partner sends a block of path 0 with the seven-half-iteration soft
+       pattern and, 0 to 120 cycles after the block's ``ESCALATED`` counter
+       moves (in steps of 3), starts an initialization. The block must
+       ignore the INIT while the block is pending and initialize on a later
+       one, just after the flits held behind the soft flit's BSN are
+       released, so some of them are taken by a link transmit just before
+       the flush. Checks: the PSN rules of the partner model (below) on
+       every frame, the scoreboard across the initializations (a flit may
+       be discarded, never doubled or reordered), a soft result for every
+       block, and the INIT meeting a pending block in at least half the
+       tries. The test prints in how many tries a taken data flit was
+       dropped by the flush, seen as a PSN passed over, and in how many a
+       PSN rule broke. It fails on the current design and is listed in
+       ``dv/known_failures``.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.
@@ -697,6 +715,30 @@ trip for each open entry ahead of it. It waits at most 1,600 + 1,200 + 535
 240 cycles, while the bench's lines are far shorter, so they are loose and
 catch only a replay that waits far too long, such as one starved by
 entries that are marked again ahead of it.
+
+The partner model also checks the PSNs of the block's frames on every seed,
+path by path, against the interface specification (Header, Link-state word
+and Bundle initialization exchange). A data flit takes the path's next PSN
+and a control flit names it, in its header and in ``NEXT_PSN`` alike. So
+after a control flit that names PSN n, the next frame of the path must
+show n, and no frame may show a PSN older than the one after the last data
+flit. A frame that shows a newer PSN passes over PSNs that were never sent.
+That alone is allowed, because an initialization drops a data flit that a
+link transmit has taken but not started, but the frame's ``PSN_LOW`` must
+not hold such a PSN open and the partner must never be about to NAK one.
+From a control flit with ``INIT_ACK`` until the path's next data flit, every
+frame must show ``PSN_LOW`` equal to its next PSN, because the
+initialization closed every open PSN entry of the bundle's paths. The
+tracking starts again after any block that the partner could not decode or
+did not hear, on a lock loss, on a new epoch and on every restart flit,
+since a lost block can hide a data flit.
+
+On the current design seed 115 breaks the first rule. A control flit that
+goes out while a taken data flit waits for its payload names that flit's
+PSN, the flush then drops the flit, and the next frame shows a PSN one to
+three further on. Link transmit's ``a_psn_order`` assertion fires in the
+same tries. In seed 115 ``PSN_LOW`` covers the PSNs passed over, so the
+partner NAKs none of them.
 
 Review cases
 ------------

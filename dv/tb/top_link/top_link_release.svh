@@ -2,7 +2,7 @@
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 113;
+localparam int SEED_RELEASE_END = 118;
 
 // Every seed: the partners check their unused credits against the bound of
 // the interface specification and every control flit of the block against
@@ -29,6 +29,7 @@ function automatic string release_test_name(input int index);
     0: return "release_load_move";
     1: return "release_park_records";
     2: return "release_repeated_losses";
+    5: return "release_flush_psn";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -38,6 +39,7 @@ task automatic release_test(input int index);
     0: release_load_move();
     1: release_park_records();
     2: release_repeated_losses();
+    5: release_flush_psn();
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -393,3 +395,5 @@ task automatic release_repeated_losses();
         "the partner replayed %0d of its %0d lost flits", pt_replays[0],
         RELEASE_LOSS_ROUNDS * RELEASE_BURST));
 endtask
+
+`include "top_link_release_flush.svh"
