@@ -738,7 +738,9 @@ goes out while a taken data flit waits for its payload names that flit's
 PSN, the flush then drops the flit, and the next frame shows a PSN one to
 three further on. Link transmit's ``a_psn_order`` assertion fires in the
 same tries. In seed 115 ``PSN_LOW`` covers the PSNs passed over, so the
-partner NAKs none of them.
+partner NAKs none of them. Seed 81, whose INIT also follows a soft block,
+breaks the same rule once, and both seeds are listed in
+``dv/known_failures``.
 
 Review cases
 ------------
