@@ -29,6 +29,7 @@ function automatic string release_test_name(input int index);
     0: return "release_load_move";
     1: return "release_park_records";
     2: return "release_repeated_losses";
+    5: return "release_flush_psn";
     6: return "release_soft_other_bundle";
     7: return "release_escalation_burst";
     default: return $sformatf("release_%0d", index);
@@ -40,6 +41,7 @@ task automatic release_test(input int index);
     0: release_load_move();
     1: release_park_records();
     2: release_repeated_losses();
+    5: release_flush_psn();
     6: release_soft_other_bundle();
     7: release_escalation_burst();
     default: check(1'b0, $sformatf("no release test %0d", index));
@@ -398,4 +400,5 @@ task automatic release_repeated_losses();
         RELEASE_LOSS_ROUNDS * RELEASE_BURST));
 endtask
 
+`include "top_link_release_flush.svh"
 `include "top_link_release_soft.svh"
