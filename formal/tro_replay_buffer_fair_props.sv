@@ -12,6 +12,7 @@ module tro_replay_buffer_fair_props #(
     input logic restart,
     input logic path_down,
     input logic flush,
+    input logic [`TRO_PSN_W-1:0] flush_psn,
 
     // Link transmit: a new flit, a replay of this path's granted request, or
     // a replay of another path's entry
@@ -45,6 +46,7 @@ module tro_replay_buffer_fair_props #(
   logic room_new;
   logic room_replay;
   logic [ENTRY_W-1:0] free_entry;
+  logic [`TRO_PSN_W-1:0] next_psn;
   logic [ENTRY_W-1:0] request_entry;
   logic local_replay;
   logic taken;
@@ -67,6 +69,7 @@ module tro_replay_buffer_fair_props #(
       .path_id           (3'd0),
       .path_down         (path_down),
       .flush             (flush),
+      .flush_psn         (flush_psn),
       .tx_epoch          (1'b0),
       .cfg_timer_limit   (16'(TIMER_LIMIT)),
       .s_ack_valid       ({PATHS{1'b0}}),
@@ -75,7 +78,7 @@ module tro_replay_buffer_fair_props #(
       .s_sent_new        (sent_new),
       .s_sent_ref        (s_sent_ref),
       .s_sent_desc       ({DESC_W{1'b0}}),
-      .next_psn          (),
+      .next_psn          (next_psn),
       .psn_low           (),
       .free_entry        (free_entry),
       .s_copy_valid      (1'b0),
@@ -179,6 +182,14 @@ module tro_replay_buffer_fair_props #(
 
   m_grant_sent :
   assume property (@(posedge clk) !local_replay || (sent_valid && !sent_new));
+
+  // Link transmit drops at a flush only flits it has taken, so the flush PSN
+  // is less than a window behind the next PSN, and the next PSN itself when a
+  // flit is taken in the flush cycle
+  m_flush_psn :
+  assume property (@(posedge clk) !flush ||
+      ((`TRO_PSN_W'(next_psn - flush_psn) < `TRO_PSN_W'(64)) &&
+       (!sent_valid || (flush_psn == next_psn))));
 
   m_remote_replay :
   assume property (@(posedge clk) !sent_valid || sent_new || local_replay ||

@@ -16,6 +16,7 @@ module tro_replay_buffer_props #(
     input logic restart,
     input logic path_down,
     input logic flush,
+    input logic [`TRO_PSN_W-1:0] flush_psn,
 
     // ACK records on two link receive ports, the others idle. Each map
     // carries MAP_BITS PSNs from its base, the most a bounded run can send.
@@ -134,6 +135,7 @@ module tro_replay_buffer_props #(
       .path_id           (3'd0),
       .path_down         (path_down),
       .flush             (flush),
+      .flush_psn         (flush_psn),
       .tx_epoch          (tx_epoch_reg),
       .cfg_timer_limit   (16'(TIMER_LIMIT)),
       .s_ack_valid       (s_ack_valid),
@@ -521,6 +523,14 @@ module tro_replay_buffer_props #(
 
   m_grant_sent :
   assume property (@(posedge clk) !local_replay || (sent_valid && !sent_new));
+
+  // Link transmit drops at a flush only flits it has taken, so the flush PSN
+  // is less than a window behind the next PSN, and the next PSN itself when a
+  // flit is taken in the flush cycle
+  m_flush_psn :
+  assume property (@(posedge clk) !flush ||
+      ((`TRO_PSN_W'(next_psn - flush_psn) < `TRO_PSN_W'(64)) &&
+       (!sent_valid || (flush_psn == next_psn))));
 
   // Another path's replay carries a reference of that path
   m_remote_replay :

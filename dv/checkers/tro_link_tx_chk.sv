@@ -42,7 +42,8 @@ module tro_link_tx_chk (
     input logic                         replay_fill,
     input logic [                  1:0] store_owner,
     input logic [                  1:0] replay_owner,
-    input logic                         data_start
+    input logic                         data_start,
+    input logic                         frame_start
 );
 
   localparam int WORDS = `TRO_STORE_BEATS;
@@ -51,6 +52,7 @@ module tro_link_tx_chk (
   localparam int READ_DELAY = 2;
   localparam int PSN_QUEUE_MAX = 3;
   localparam logic [31:0] CRC_POLY = 32'hedb88320;
+  localparam int PSN_LOW_LSB = `TRO_HDR_W + `TRO_PAYLOAD_W + 24;
 
   // Properties guard on sampled reset and restart rather than disable iff,
   // whose condition is not sampled and misses the cycle that ends a restart
@@ -106,26 +108,50 @@ module tro_link_tx_chk (
   logic [`TRO_HDR_W-1:0] first_header;
   logic first_owed;
   logic [`TRO_FRAME_BITS-1:0] whole;
+
+  // PSN the next data flit carries, one after the last data flit's, and
+  // whether a frame follows a flush with no data frame started since
+  logic line_known;
+  logic [`TRO_PSN_W-1:0] line_psn;
+  logic line_bad;
+  logic after_flush;
+  logic start_after_flush;
+  logic frame_after_flush;
+  logic low_bad;
   always_ff @(posedge clk) begin
     crc_bad <= 1'b0;
     psn_bad <= 1'b0;
     credit_bad <= 1'b0;
     psn_overflow <= 1'b0;
+    line_bad <= 1'b0;
+    low_bad <= 1'b0;
     if (!sending) begin
       psn_queue.delete();
       credit_seen <= 1'b0;
       first_owed <= 1'b0;
+      line_known <= 1'b0;
+      after_flush <= 1'b0;
+      start_after_flush <= 1'b0;
+      frame_after_flush <= 1'b0;
     end else begin
       if (data_start) first_owed <= 1'b1;
       else if (frame_first) first_owed <= 1'b0;
+      if (flush) after_flush <= 1'b1;
+      else if (data_start) after_flush <= 1'b0;
+      if (frame_start) start_after_flush <= after_flush;
       if (frame_first) begin
         first_header = m_frame_data[`TRO_HDR_W-1:0];
+        line_bad <= line_known && (first_header[`TRO_HDR_PSN] != line_psn);
+        line_known <= 1'b1;
+        frame_after_flush <= start_after_flush;
         if (first_header[`TRO_HDR_KIND] == `TRO_KIND_DATA) begin
           psn_bad <= psn_queue.size() == 0 || psn_queue[0] != first_header[`TRO_HDR_PSN];
           if (psn_queue.size() > 0) void'(psn_queue.pop_front());
+          line_psn <= first_header[`TRO_HDR_PSN] + 1'b1;
         end else begin
           psn_bad <= first_header[`TRO_HDR_PSN] !=
               ((psn_queue.size() > 0) ? psn_queue[0] : next_psn);
+          line_psn <= first_header[`TRO_HDR_PSN];
         end
         credit_bad <= credit_seen && (first_header[`TRO_HDR_CREDIT_VC] == last_credit_vc);
         last_credit_vc <= first_header[`TRO_HDR_CREDIT_VC];
@@ -150,6 +176,8 @@ module tro_link_tx_chk (
         whole = frame_bits;
         whole[BEAT_W*LAST_BEAT+:`TRO_FRAME_LAST_BEAT_W] = m_frame_data[`TRO_FRAME_LAST_BEAT_W-1:0];
         crc_bad <= sending && crc32_bytes(whole, `TRO_CRC_COVER_BYTES) != whole[`TRO_CRC_LSB+:32];
+        low_bad <= sending && frame_after_flush &&
+            (whole[PSN_LOW_LSB+:`TRO_PSN_W] != whole[`TRO_HDR_PSN]);
       end else begin
         frame_bits[BEAT_W*m_frame_beat+:BEAT_W] <= m_frame_data;
       end
@@ -304,6 +332,16 @@ module tro_link_tx_chk (
   a_psn_order :
   assert property (@(posedge clk) rst_n |-> !psn_bad);
 
+  // Data flits carry consecutive PSNs, also across a flush, whose dropped
+  // flits' PSNs are used again, and a control flit names the next of them
+  a_psn_line :
+  assert property (@(posedge clk) rst_n |-> !line_bad);
+
+  // From a flush up to the first data frame after it, every frame that starts
+  // shows PSN_LOW equal to its PSN
+  a_flush_psn_low :
+  assert property (@(posedge clk) rst_n |-> !low_bad);
+
   // Nothing taken before a flush goes on the line after it, apart from the
   // data frame that had started by the flush cycle
   logic flush_seen;
@@ -371,5 +409,6 @@ bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
     .replay_fill   (rb_write),
     .store_owner   (st_owner_reg),
     .replay_owner  (rb_owner_reg),
-    .data_start    (start_data)
+    .data_start    (start_data),
+    .frame_start   (frame_start)
 );

@@ -23,6 +23,7 @@ module tro_replay_buffer_chk #(
     input logic [                  `TRO_DESC_W-1:0] s_sent_desc,
     input logic [                   `TRO_PSN_W-1:0] next_psn,
     input logic [                   `TRO_PSN_W-1:0] psn_low,
+    input logic [                   `TRO_PSN_W-1:0] flush_psn,
     input logic [                      ENTRY_W-1:0] free_entry,
     input logic                                     s_copy_valid,
     input logic [                      ENTRY_W-1:0] s_copy_entry,
@@ -663,6 +664,35 @@ module tro_replay_buffer_chk #(
                 mark_lag);
   end
 
+  // The path goes on from flush_psn after a flush, or from PSN_LOW when that
+  // is newer, and shows it as PSN_LOW from the next cycle. flush_psn lies
+  // less than a window behind the next PSN, and a flit taken in the flush
+  // cycle drops nothing, so it comes with flush_psn at the next PSN.
+  logic [`TRO_PSN_W-1:0] flush_back;
+  logic [`TRO_PSN_W-1:0] resume_psn;
+
+  assign flush_back = next_psn - flush_psn;
+  assign resume_psn = (flush_back > in_flight) ? psn_low : flush_psn;
+
+  a_flush_psn_range :
+  assert property (@(posedge clk) rst_n && flush |->
+      int'(flush_back) < Slots && (!s_sent_valid || flush_psn == next_psn))
+  else $error("tro_replay_buffer: flush at PSN %0d with next PSN %0d", flush_psn, next_psn);
+
+  a_flush_resume :
+  assert property (@(posedge clk) rst_n && flush && !restart_recent |=> !rst_n ||
+      (psn_low == $past(resume_psn) && next_psn == $past(resume_psn) + $past(s_sent_valid)))
+  else $error("tro_replay_buffer: PSN_LOW %0d and next PSN %0d after a flush to PSN %0d",
+              $sampled(psn_low), $sampled(next_psn), $past(resume_psn));
+
+  // PSN_LOW never moves back outside a restart, or the partner's base could
+  // pass a PSN that is sent again
+  a_psn_low_forward :
+  assert property (@(posedge clk) rst_n && !restart_recent |=> !rst_n ||
+      int'(`TRO_PSN_W'(psn_low - $past(psn_low))) <= Slots)
+  else $error("tro_replay_buffer: PSN_LOW moved back from %0d to %0d", $past(psn_low),
+              $sampled(psn_low));
+
   // A flit taken outside a restart gets the next PSN
   a_sent_recorded :
   assert property (@(posedge clk) rst_n && s_sent_valid |=> !rst_n || (next_psn == $past(
@@ -728,6 +758,7 @@ bind tro_replay_buffer tro_replay_buffer_chk #(
     .s_sent_desc       (s_sent_desc),
     .next_psn          (next_psn),
     .psn_low           (psn_low),
+    .flush_psn         (flush_psn),
     .free_entry        (free_entry),
     .s_copy_valid      (s_copy_valid),
     .s_copy_entry      (s_copy_entry),

@@ -52,6 +52,7 @@ module tro_link_tx (
     output wire [     `TRO_DESC_W-1:0] m_sent_desc,
     input  wire [      `TRO_PSN_W-1:0] next_psn,
     input  wire [      `TRO_PSN_W-1:0] psn_low,
+    output wire [      `TRO_PSN_W-1:0] flush_psn,
     input  wire [`TRO_REPLAY_ID_W-1:0] free_entry,
     output wire                        m_copy_valid,
     output wire [`TRO_REPLAY_ID_W-1:0] m_copy_entry,
@@ -514,6 +515,11 @@ module tro_link_tx (
   // A control flit names the PSN of a flit still waiting, because that flit
   // goes out next and the partner must not read its PSN as lost
   wire [PSN_W-1:0] control_psn = head_occupied ? head_psn : next_psn;
+
+  // PSN the path goes on from after a flush: that of the first flit dropped,
+  // which a control flit may already have named
+  wire [PSN_W-1:0] head_psn_next = head_psn + 1'b1;
+  assign flush_psn = start_data ? head_psn_next : control_psn;
 
   // ACK record: changed records first, round robin over the positions
   reg [POSITION_W-1:0] rr_last_reg;

@@ -19,6 +19,7 @@ module tro_rb_window #(
     input wire [`TRO_PATH_ID_W-1:0] path_id,
     input wire                      path_down,
     input wire                      flush,
+    input wire [    `TRO_PSN_W-1:0] flush_psn,
     input wire                      tx_epoch,
     input wire [              15:0] cfg_timer_limit,
 
@@ -183,12 +184,14 @@ module tro_rb_window #(
   reg [       SLOTS-1:0] s1_sent_reg;
   reg [       SLOTS-1:0] s1_lap_reg;
 
+  // Records of the flush cycle are dropped. Checked against the old window,
+  // they could close an entry whose PSN is given again after the flush.
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
       s1_take_reg  <= {PATHS{1'b0}};
     end else begin
-      s1_valid_reg <= |rec_take;
+      s1_valid_reg <= (|rec_take) && !flush;
       s1_take_reg  <= rec_take;
     end
   end
@@ -434,10 +437,29 @@ module tro_rb_window #(
     end
   end
 
+  // After a flush the path goes on from the first PSN that link transmit
+  // dropped, and PSN_LOW shows it in the next cycle. When a timeout has
+  // already moved PSN_LOW past that PSN, PSN_LOW wins, because it must never
+  // move back. flush_psn lies less than SLOTS behind the next PSN, so it is
+  // behind PSN_LOW exactly when it is 65 to 127 ahead of it. A flit taken in
+  // the flush cycle comes with flush_psn at the next PSN, which keeps the
+  // increment off the flush's way.
+  wire [PSN_W-1:0] flush_ahead = flush_psn - psn_low_reg;
+  wire flush_behind = flush_ahead[PSN_W-1] && (flush_ahead[PSN_W-2:0] != {(PSN_W - 1) {1'b0}});
+  wire [PSN_W-1:0] resume_psn = flush_behind ? psn_low_reg : flush_psn;
+
   // Sequence numbers
   always @* begin
-    next_psn_next = next_psn_reg + sent_take;
-    psn_low_next  = any_open ? oldest_psn : next_psn_reg;
+    next_psn_next = next_psn_reg;
+    if (sent_take) begin
+      next_psn_next = next_psn_plus;
+    end else if (flush) begin
+      next_psn_next = resume_psn;
+    end
+    psn_low_next = any_open ? oldest_psn : next_psn_reg;
+    if (flush) begin
+      psn_low_next = resume_psn;
+    end
     if (restart_d2_reg) begin
       next_psn_next = {PSN_W{1'b0}};
       psn_low_next  = {PSN_W{1'b0}};

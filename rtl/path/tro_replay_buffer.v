@@ -31,6 +31,7 @@ module tro_replay_buffer #(
     input  wire [`TRO_DESC_W-1:0] s_sent_desc,
     output wire [ `TRO_PSN_W-1:0] next_psn,
     output wire [ `TRO_PSN_W-1:0] psn_low,
+    input  wire [ `TRO_PSN_W-1:0] flush_psn,
     output wire [    ENTRY_W-1:0] free_entry,
 
     // Data RAM write from link transmit
@@ -191,6 +192,7 @@ module tro_replay_buffer #(
       .path_id           (path_id),
       .path_down         (path_down),
       .flush             (flush),
+      .flush_psn         (flush_psn),
       .tx_epoch          (tx_epoch),
       .cfg_timer_limit   (cfg_timer_limit),
       .s_ack_valid       (s_ack_valid),

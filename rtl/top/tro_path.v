@@ -189,6 +189,7 @@ module tro_path #(
   wire [`TRO_DESC_W-1:0] sent_desc;
   wire [`TRO_PSN_W-1:0] next_psn;
   wire [`TRO_PSN_W-1:0] psn_low;
+  wire [`TRO_PSN_W-1:0] flush_psn;
   wire [`TRO_REPLAY_ID_W-1:0] free_entry;
   wire copy_valid;
   wire [`TRO_REPLAY_ID_W-1:0] copy_entry;
@@ -348,6 +349,7 @@ module tro_path #(
       .m_sent_desc   (sent_desc),
       .next_psn      (next_psn),
       .psn_low       (psn_low),
+      .flush_psn     (flush_psn),
       .free_entry    (free_entry),
       .m_copy_valid  (copy_valid),
       .m_copy_entry  (copy_entry),
@@ -398,6 +400,7 @@ module tro_path #(
       .s_sent_desc       (sent_desc),
       .next_psn          (next_psn),
       .psn_low           (psn_low),
+      .flush_psn         (flush_psn),
       .free_entry        (free_entry),
       .s_copy_valid      (copy_valid),
       .s_copy_entry      (copy_entry),

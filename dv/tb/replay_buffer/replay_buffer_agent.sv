@@ -41,6 +41,7 @@ module replay_buffer_agent #(
   logic                        restart = 1'b0;
   logic                        path_down = 1'b0;
   logic                        flush = 1'b0;
+  logic [      `TRO_PSN_W-1:0] flush_psn = '0;
   logic                        tx_epoch = 1'b1;
   logic [                15:0] timer_limit = TimerOff;
   logic [           Paths-1:0] ack_valid = '0;
@@ -106,6 +107,7 @@ module replay_buffer_agent #(
       .s_sent_desc       (sent_desc),
       .next_psn          (next_psn),
       .psn_low           (psn_low),
+      .flush_psn         (flush_psn),
       .free_entry        (free_entry),
       .s_copy_valid      (copy_valid),
       .s_copy_entry      (copy_entry),
@@ -899,10 +901,21 @@ module replay_buffer_agent #(
   endtask
 
   // A flush frees every data entry and closes every open PSN entry without
-  // a mark, a timeout or an event, so PSN_LOW moves up to the next PSN
+  // a mark, a timeout or an event. Link transmit may drop up to three flits it
+  // has taken, whose PSNs the path then uses again, and PSN_LOW moves to the
+  // PSN the path goes on from in the next cycle. A timeout can have closed a
+  // dropped flit's entry already, which we play with a flush PSN behind
+  // PSN_LOW, and the path then goes on from PSN_LOW.
   task automatic step_flush();
     int freed;
+    int back;
+    int resume;
+    back = 0;
+    if (coin()) back = coin() ? $urandom_range(0, 3) : $urandom_range(0, Window - 1);
+    if (back > psn_offset(model_next, model_low)) resume = model_low;
+    else resume = (model_next - back) & (PsnSpace - 1);
     flush = 1'b1;
+    flush_psn = (model_next - back) & (PsnSpace - 1);
     freed = 0;
     for (int e = 0; e < ENTRIES; e++) if (entry_used[e]) freed++;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -912,11 +925,14 @@ module replay_buffer_agent #(
       entry_away[e] = 1'b0;
     end
     for (int p = 0; p < PsnSpace; p++) psn_open[p] = 1'b0;
+    model_next = resume;
     recompute_low();
     count_flushes++;
     next_cycle();
     check(int'(stat_flush_freed) == freed, $sformatf(
           "flush freed %0d data entries by its count, expected %0d", stat_flush_freed, freed));
+    check(next_psn == resume[`TRO_PSN_W-1:0] && psn_low == resume[`TRO_PSN_W-1:0], $sformatf(
+          "next PSN %0d and PSN_LOW %0d after the flush, expected %0d", next_psn, psn_low, resume));
     clear_inputs();
     settle_and_compare(0, 0, 0, 0, 0);
   endtask
