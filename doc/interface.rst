@@ -1317,6 +1317,16 @@ read is granted three cycles after it, is read from a slot that still holds
 it, is not sent and is counted once, with the data entries. A data flit
 whose first beat has started goes out whole.
 
+The PSN that such a flit was given goes to the path's next data flit, and
+``PSN_LOW`` and the next PSN move to it. A control flit thus always shows the
+PSN of the path's next data flit, and every frame that starts after the
+initialization, up to that data flit, shows ``PSN_LOW`` equal to its PSN. For
+example, a control flit of path 0 shows next PSN 58 while flit 58 waits for
+its payload. The initialization drops flit 58, and the next data flit of
+path 0 carries PSN 58. Only when a replay timeout has already closed the PSN
+entry of such a flit does the numbering go on from ``PSN_LOW`` instead,
+because ``PSN_LOW`` never moves back.
+
 A partner that is really reset again keeps requesting until it is answered,
 so the guard only delays a genuine second initialization. An ``INIT`` that
 arrives while a block of the bundle is pending is ignored for the same

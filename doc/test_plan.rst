@@ -1295,6 +1295,9 @@ The proof assumes the following of its environment:
   more than a run of depth 12 can send. The other six ports and the RAM
   traffic are idle or free.
 - The replay timer limit is 6 cycles, so timeouts fall within the depth.
+- At a flush, the PSN the path goes on from is free up to 63 behind the
+  next PSN, and is the next PSN when a flit is taken in the flush cycle.
+  The offer proof below takes the same rule.
 
 The offer proof (``tro_replay_buffer_fair``) takes the same buffer at 4
 data entries with no ACK records, free mark and ACK events from two other

@@ -179,11 +179,11 @@ A block is pending from its escalate verdict until ``esc_drop_valid`` or a soft 
 Link transmit and the replay buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It has three payload buffers, one for the frame on the line and two for the flits that follow, and takes a flit only while one is free. Its ``s_desc_ready`` is formed from its own registers and ``s_replay_valid`` alone, never from ``s_desc_valid`` or ``s_desc``, because the multipath scheduler offers a new flit only to a path whose ready is high. The multipath scheduler also offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` up to the previous cycle.
+Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``s_replay_desc``) from the multipath scheduler with the usual stream rule, one at a time, a replay first when both are offered. It has three payload buffers, one for the frame on the line and two for the flits that follow, and takes a flit only while one is free. Its ``s_desc_ready`` is formed from its own registers and ``s_replay_valid`` alone, never from ``s_desc_valid`` or ``s_desc``, because the multipath scheduler offers a new flit only to a path whose ready is high. The multipath scheduler also offers a new flit only while ``room_new`` of the path is high. In the cycle it takes one it raises ``m_sent_valid``. The flit gets ``next_psn`` as its PSN, and a new flit gets data entry ``free_entry``. ``m_sent_ref`` is the replay's reference, or ``free_entry`` in the entry field for a new flit, whose path and generation the replay buffer fills in. Flits go out in the order they were taken, so PSNs reach the line in order. ``room_new``, ``room_replay``, ``next_psn`` and ``free_entry`` reflect every ``m_sent_valid`` and flush up to the previous cycle.
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
-``flush`` is the path's ``path_flush``. In that cycle link transmit takes nothing, and it drops every flit it holds except a data frame that has started, or starts in that cycle. A dropped flit is not sent. Its store read still runs to the end, with the words discarded and still copied into the replay RAM, because the store frees the slot of a taken flit only when it has been read. A replay read already requested runs to its grant and its words are discarded, and a queued one is dropped. New flits are taken again once these reads have ended.
+``flush`` is the path's ``path_flush``. In that cycle link transmit takes nothing, and it drops every flit it holds except a data frame that has started, or starts in that cycle. A dropped flit is not sent. Its store read still runs to the end, with the words discarded and still copied into the replay RAM, because the store frees the slot of a taken flit only when it has been read. A replay read already requested runs to its grant and its words are discarded, and a queued one is dropped. New flits are taken again once these reads have ended. In the flush cycle link transmit also gives the replay buffer ``flush_psn``, the PSN of the first flit it drops. That is the PSN of its oldest flit that has not started by the end of the flush cycle, or ``next_psn`` when there is none. It depends on whether a data frame starts in that cycle, so it is formed late in the cycle.
 
 The replay buffer owns the path's data RAM. Copies are written in the cycle they arrive. A read for any path (``s_rd_*``) is granted with a one-cycle pulse, one at a time, and its six beats are returned in order in cycles in which no copy writes.
 
@@ -193,7 +193,9 @@ A marked entry raises ``m_replay_req`` with its reference and descriptor, held u
 
 The free report port gives one report a cycle, lowest entry first. An entry that a new flit takes while its report still waits is reported in that cycle instead, because its descriptor is overwritten. A free by an ACK event is reported three cycles after the event, plus one cycle for each report given before it, so apart from those three cycles the port is never idle while a report waits. An entry is freed again only after a new flit has been sent in it and ACKed, which takes far longer than the wait, so a report waits behind each other entry at most once. At 32 entries a free is therefore reported within 34 cycles of its ACK event, and at 4 entries within 6. For example, when one ACK frees entries 3 to 12 together, entry 12 is reported in the tenth cycle of the run, 12 cycles after the event.
 
-A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. ``PSN_LOW`` then moves to ``next_psn``, and the PSN numbering goes on, so the partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit.
+A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit. The ACK records that arrive in the flush cycle are dropped too, because they were checked against the old window and could close an entry whose PSN is given again after the flush.
+
+The path then goes on from ``flush_psn``, and ``next_psn`` and ``PSN_LOW`` both show it from the cycle after the flush, so every frame that starts after the flush shows ``PSN_LOW`` equal to its next PSN. The flits that link transmit drops were never on the line, so their PSNs are given again, and a control flit that named the first of them still names the PSN of the path's next data flit. For example, while flit 71 waits for its payload, a control flit shows next PSN 71. A flush then drops flit 71, and the next flit taken gets PSN 71. The partner's receive window moves past the closed PSNs as it does after a replay on another path. A timeout can close the entries of flits that link transmit still holds and move ``PSN_LOW`` past ``flush_psn``. The path then goes on from ``PSN_LOW`` instead, because ``PSN_LOW`` never moves back: a partner whose base had passed a PSN that is given again would take the new flit as acknowledged. ``flush_psn`` is less than 64 behind ``next_psn``, because link transmit holds at most three flits. A flit taken in the flush cycle keeps its PSN entry, and ``flush_psn`` is then ``next_psn``.
 
 ``room_new`` is high when a data entry is free and at least two PSN entries are free. A data entry whose read for another path is granted in that cycle does not count as free. ``room_replay`` is high when a PSN entry is free. Both are formed late in the cycle, from ``next_psn``, so the multipath scheduler registers them (below). ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
 

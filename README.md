@@ -98,8 +98,8 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, as `mak
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
 | Link receive (changed) | 40,565 | 0 | 6,010 | 29 ps | 90 ps |
-| Link transmit (changed) | 61,965 | 0 | 8,929 | 8 ps | 110 ps |
-| Replay buffer (changed: expiry compare from a register) | 34,040 | 2 | 9,901 | 53 ps (66 ps before, 0 ps at the start of the round) | 36.1 ps (42.5 ps before, 10.9 ps at the start of the round) |
+| Link transmit (changed: the PSN after a flush) | 61,911 | 0 | 8,936 | 3 ps (8 ps before, on the same unchanged path from a store word into a payload buffer's CRC) | 141.0 ps (110.2 ps before) |
+| Replay buffer (changed: the PSN after a flush) | 34,249 | 2 | 9,919 | 69 ps (53 ps before, 0 ps at the start of the round) | 110.0 ps (36.1 ps before, 10.9 ps at the start of the round) |
 | Escalation queue | 22,239 | 8 | 15,284 | 49 ps | 85 ps |
 | Soft decoder, one of two | 366,698 | 0 | 52,413 | 7 ps | 145 ps |
 | Soft flit check (changed: beat register, reads enabled from flops; `make synth`, unit `tro_soft_rx`) | 32,258 | 0 | 4,923 | 64 ps (7 ps on the tree before) | 183 ps (219 ps on the tree before, the same input-to-output path to `m_commit_keep`) |
@@ -227,6 +227,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
+- A replay timeout also closes the PSN entries of flits that link transmit has taken and not yet sent. If a bundle initialization or timeout then drops such a flit, the path goes on from `PSN_LOW`, past the PSN that its control flits showed as next, because `PSN_LOW` must never move back (interface specification, Bundle initialization exchange). The partner's window passes the skipped PSNs through `PSN_LOW`, so nothing is NAKed or lost, but link transmit's checker (`a_psn_line`) would fail there. This case was found by reasoning, and no test reaches it.
 - The link-partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the PSN_LOW values of the last 384 to 512 cycles), so it catches less than it could.
 - The path manager's ACK event for ending a run of replay timeouts is an approximation: an acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A follower that applies a park intent while its own load is high answers up, and when its load falls later it does not drain, because the leader's word is unchanged and applying an equal word changes nothing. The leader then cancels after `DRAIN_LIMIT` and tries again. The closure tests wait for two quiet load windows before they withhold words for this reason.
