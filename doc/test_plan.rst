@@ -601,7 +601,10 @@ The first compares the partner's unused credits on each VC (its credit
 limit G less its next BSN n) in every cycle in which its bundle runs with
 the bound of the interface specification (Credits and BSNs), max(R, 27 +
 18P), where P is the most paths the bundle has had since reset and R the
-reservation (16, or ``+reserve``). The second reads every control flit the
+reservation (16, or ``+reserve``). A VC on which the partner has sent no new
+flit since it last initialized the bundle is held to max(R, 17) instead,
+because the block has stored nothing of it in any epoch since then. The
+second reads every control flit the
 block sends. A missing record must be zero throughout, and a present one
 must have bit 0 of its map clear. The bench copies the block's
 ``phy_pwr_req`` of each path into the partner, which is low exactly while

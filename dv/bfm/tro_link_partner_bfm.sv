@@ -219,6 +219,9 @@ module tro_link_partner_bfm
   int credit_paths = 0;
   int credit_unused_peak[VCS];
   int credit_breaches = 0;
+  // VCs on which this end has sent a new flit since the bundle was last
+  // initialized here
+  bit credit_carried[VCS];
   int record_checked = 0;
   int record_errors = 0;
   bit far_power_seen[PATHS];
@@ -454,6 +457,7 @@ module tro_link_partner_bfm
       flits_sent[vc] = 0;
       next_bsn[vc] = '0;
       credit_limit[vc] = '0;
+      credit_carried[vc] = 1'b0;
       head[vc] = '0;
       for (int b = 0; b < BSN_SPACE; b++) store_full[vc][b] = 1'b0;
     end
@@ -1225,11 +1229,19 @@ module tro_link_partner_bfm
         SHARE_BASE + 1 + stored_max;
   endfunction
 
+  // A VC that has carried nothing since the initialization has had no flit
+  // stored in any epoch, so only the reservation or 16 plus one late grant
+  // can bound it
+  function automatic int idle_credit_bound();
+    return credit_reserve > SHARE_BASE + 1 ? credit_reserve : SHARE_BASE + 1;
+  endfunction
+
   // The bound counts every path the bundle has had since reset, because
   // flits of a path stored in the last epoch count after it goes
   task automatic check_credit_bound();
     int enabled;
     int unused;
+    int bound;
     if (!running()) return;
     enabled = 0;
     for (int p = 0; p < PATHS; p++) if (path_enable[p]) enabled++;
@@ -1237,11 +1249,13 @@ module tro_link_partner_bfm
     for (int vc = 0; vc < VCS; vc++) begin
       unused = int'(`TRO_BSN_W'(credit_limit[vc] - next_bsn[vc]));
       if (unused > credit_unused_peak[vc]) credit_unused_peak[vc] = unused;
-      if (check_credits && unused > credit_bound()) begin
+      bound = credit_carried[vc] ? credit_bound() : idle_credit_bound();
+      if (check_credits && unused > bound) begin
         credit_breaches++;
         if (credit_breaches <= 5)
-          protocol_error($sformatf("%0d unused VC %0d credits, above the bound of %0d", unused, vc,
-                                   credit_bound()));
+          protocol_error($sformatf("%0d unused VC %0d credits, above the bound of %0d%s", unused,
+                                   vc, bound, credit_carried[vc] ? "" :
+                                   " for a VC idle since the initialization"));
       end
     end
   endtask
@@ -1379,6 +1393,7 @@ module tro_link_partner_bfm
       end
       next_bsn[vc] = '0;
       credit_limit[vc] = '0;
+      credit_carried[vc] = 1'b0;
       head[vc] = '0;
     end
     for (int p = 0; p < PATHS; p++)
@@ -1881,6 +1896,7 @@ module tro_link_partner_bfm
         open_psn(p, p, entry);
         next_bsn[vc]++;
         flits_sent[vc]++;
+        credit_carried[vc] = 1'b1;
       end
     end
 
