@@ -112,13 +112,15 @@ planned, and its status changes as the tests land.
        feature is not built yet fail and are listed in
        ``dv/known_failures``.
    * - Credit bound, parked records and repeated losses at the top
-       (``top_link`` seeds 110 to 112)
+       (``top_link`` seeds 110 to 114)
      - runs
      - The unused credits of every partner against the specification's
        bound and the rule for missing records on every control flit, on
        every seed; a load that moves between two four-path bundles, a path
-       parked at both ends and woken, and repeated losses on one path with
-       a bound on the replay wait. See the section on these tests below.
+       parked at both ends and woken, repeated losses on one path with
+       a bound on the replay wait, escalations cut short by a DOWN, and the
+       credits of a VC left idle by an initialization. See the section on
+       these tests below.
    * - Mixed random test at the top (``top_link`` seeds 100 and up)
      - runs
      - Each seed draws a layout of two to four bundles, then runs six
@@ -674,6 +676,47 @@ the one the partner model reports.
        (below), block replays on the other three paths at least as many as
        lost flits, at least one replay timeout of path 1 per blackout, path
        1 never DOWN, and the partner's own lost flits replayed.
+   * - 113
+     - ``release_escalation_ends``
+     - Bundle 0 on paths 0 and 1 at the line rate, clean lines with no
+       lane skew and traffic on both VCs. The bench counts path 0's beats
+       into the block from its markers, so it knows the last beat of each
+       soft-damaged block, and notes the cycle in which ``phy_pwr_req``
+       of path 0 falls (DOWN). In the enable sweep one data flit a try is
+       damaged with the square pattern, and path 0's enable is cleared so
+       that the DOWN falls 14 to 46 cycles after the block's last beat,
+       one offset a try (33 tries), before the path is enabled again. In
+       the silence sweep partner path 0 sends only control flits: three
+       with a bad CRC, one soft-damaged and then bad CRCs again, with
+       ``SILENCE_LIMIT`` set per try so that the DOWN falls across the
+       same offsets (16 tries). Checks: after each try, once ``PENDING``
+       of both paths is zero, ``ESCALATED`` rose by exactly the rises of
+       ``SOFT_OK``, ``SOFT_FAIL`` and ``OVERFLOW`` on each path, and the
+       totals agree at the end; every offset from 27 to 38 cycles reached
+       by an enable try whose block escalated, and at least one of them by
+       a silence try; the scoreboard. The tries whose copy was cut short
+       (an ``OVERFLOW``, or no end at all) are counted and printed.
+   * - 114
+     - ``release_idle_credits``
+     - Bundle 0 of two paths with the default ``RESERVE`` of 16. In each
+       of four rounds the partner sends on both VCs at about 0.08 flits a
+       cycle each, for 800, 800, 400 and 1,600 cycles. It then stops one
+       VC (responses in rounds 0 and 2, requests in 1 and 3), waits until
+       none of that VC's flits is queued, and initializes the bundle.
+       From the ``INIT_ACK`` on, its unused credits on the idle VC (credit
+       limit less next BSN) are read at every falling edge for 1,500
+       cycles. Checks: the initialization answered, credit received on
+       the idle VC, at most max(R, 17) = 17 unused credits there (the
+       largest is printed), the partner model's bound, and the scoreboard
+       with the initialization's discards allowed.
+
+Seeds 113 and 114 fail on the current RTL and are listed in
+``dv/known_failures``. In seed 113 (``make build/test/top_link/sim/113``)
+every try whose DOWN falls 22 to 35 cycles after the escalating block's last
+beat at the ports leaves ``ESCALATED`` one ahead of the sum of the other
+three counters, in both sweeps. In seed 114 (``make
+build/test/top_link/sim/114``) the idle VC holds 27 to 31 unused credits
+after the second to fourth initializations, where the bound is 17.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.

@@ -1,8 +1,9 @@
-// Credit bound, records of parked paths and repeated losses on one path
+// Credit bound, records of parked paths, repeated losses on one path, escalation
+// ends and idle credits
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 113;
+localparam int SEED_RELEASE_END = 118;
 
 // Every seed: the partners check their unused credits against the bound of
 // the interface specification and every control flit of the block against
@@ -29,6 +30,8 @@ function automatic string release_test_name(input int index);
     0: return "release_load_move";
     1: return "release_park_records";
     2: return "release_repeated_losses";
+    3: return "release_escalation_ends";
+    4: return "release_idle_credits";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -38,6 +41,8 @@ task automatic release_test(input int index);
     0: release_load_move();
     1: release_park_records();
     2: release_repeated_losses();
+    3: release_escalation_ends();
+    4: release_idle_credits();
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -393,3 +398,5 @@ task automatic release_repeated_losses();
         "the partner replayed %0d of its %0d lost flits", pt_replays[0],
         RELEASE_LOSS_ROUNDS * RELEASE_BURST));
 endtask
+
+`include "top_link_release_counts.svh"
