@@ -716,7 +716,11 @@ every try whose DOWN falls 22 to 35 cycles after the escalating block's last
 beat at the ports leaves ``ESCALATED`` one ahead of the sum of the other
 three counters, in both sweeps. In seed 114 (``make
 build/test/top_link/sim/114``) the idle VC holds 27 to 31 unused credits
-after the second to fourth initializations, where the bound is 17.
+after the second to fourth initializations, where the bound is 17. The
+partner model's bound for an idle VC also fails seeds 64, 80 and 81, which
+are listed there too. It finds 18 unused credits after the partner's reset
+in seed 64, 33 and 22 after the bundle timeout in seed 80, and 20 after the
+partner's initialization in seed 81.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.
