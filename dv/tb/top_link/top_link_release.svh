@@ -1,4 +1,5 @@
-// Credit bound, records of parked paths and repeated losses on one path
+// Credit bound, records of parked paths, repeated losses on one path, escalation
+// ends and idle credits
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
@@ -29,6 +30,8 @@ function automatic string release_test_name(input int index);
     0: return "release_load_move";
     1: return "release_park_records";
     2: return "release_repeated_losses";
+    3: return "release_escalation_ends";
+    4: return "release_idle_credits";
     5: return "release_flush_psn";
     6: return "release_soft_other_bundle";
     7: return "release_escalation_burst";
@@ -41,6 +44,8 @@ task automatic release_test(input int index);
     0: release_load_move();
     1: release_park_records();
     2: release_repeated_losses();
+    3: release_escalation_ends();
+    4: release_idle_credits();
     5: release_flush_psn();
     6: release_soft_other_bundle();
     7: release_escalation_burst();
@@ -400,5 +405,6 @@ task automatic release_repeated_losses();
         RELEASE_LOSS_ROUNDS * RELEASE_BURST));
 endtask
 
+`include "top_link_release_counts.svh"
 `include "top_link_release_flush.svh"
 `include "top_link_release_soft.svh"
