@@ -120,16 +120,19 @@ planned, and its status changes as the tests land.
        while the block waits for its ``RESTART`` clear. Seeds whose
        feature is not built yet fail and are listed in
        ``dv/known_failures``.
-   * - Credit bound, parked records and repeated losses at the top
-       (``top_link`` seeds 110 to 114)
+   * - Credit bound, parked records, repeated losses, escalation ends,
+       idle credits, the flush's PSNs and soft bursts at the top
+       (``top_link`` seeds 110 to 117)
      - runs
      - The unused credits of every partner against the specification's
        bound and the rule for missing records on every control flit, on
        every seed; a load that moves between two four-path bundles, a path
        parked at both ends and woken, repeated losses on one path with
-       a bound on the replay wait, escalations cut short by a DOWN, and the
-       credits of a VC left idle by an initialization. See the section on
-       these tests below.
+       a bound on the replay wait, escalations cut short by a DOWN, the
+       credits of a VC left idle by an initialization, the PSNs of frames
+       just after an initialization's flush, soft results of bundles other
+       than 0, and escalations that start in one cycle on several paths.
+       See the section on these tests below.
    * - Mixed random test at the top (``top_link`` seeds 100 and up)
      - runs
      - Each seed draws a layout of two to four bundles, then runs six
@@ -718,18 +721,6 @@ the one the partner model reports.
        the idle VC, at most max(R, 17) = 17 unused credits there (the
        largest is printed), the partner model's bound, and the scoreboard
        with the initialization's discards allowed.
-
-Seeds 113 and 114 fail on the current RTL and are listed in
-``dv/known_failures``. In seed 113 (``make build/test/top_link/sim/113``)
-every try whose DOWN falls 22 to 35 cycles after the escalating block's last
-beat at the ports leaves ``ESCALATED`` one ahead of the sum of the other
-three counters, in both sweeps. In seed 114 (``make
-build/test/top_link/sim/114``) the idle VC holds 27 to 31 unused credits
-after the second to fourth initializations, where the bound is 17. The
-partner model's bound for an idle VC also fails seeds 64, 80 and 81, which
-are listed there too. It finds 18 unused credits after the partner's reset
-in seed 64, 33 and 22 after the bundle timeout in seed 80, and 20 after the
-partner's initialization in seed 81.
    * - 115
      - ``release_flush_psn``
      - Bundle 0 on two paths with clean lines and traffic of about 0.04
@@ -744,10 +735,10 @@ partner's initialization in seed 81.
        every frame, the scoreboard across the initializations (a flit may
        be discarded, never doubled or reordered), a soft result for every
        block, and the INIT meeting a pending block in at least half the
-       tries. The test prints in how many tries a taken data flit was
-       dropped by the flush, seen as a PSN passed over, and in how many a
-       PSN rule broke. It fails on the current design and is listed in
-       ``dv/known_failures``.
+       tries and data flits reaching the partner around the flush in at
+       least half of them. A taken flit that the flush drops gives its PSN
+       back, so the next data flit carries it. The test prints in how many
+       tries a PSN was passed over and in how many a PSN rule broke.
    * - 116
      - ``release_soft_other_bundle``
      - Bundle 1 alone on paths 6 and 7, no path in bundle 0, light traffic
@@ -813,9 +804,8 @@ and a control flit names it, in its header and in ``NEXT_PSN`` alike. So
 after a control flit that names PSN n, the next frame of the path must
 show n, and no frame may show a PSN older than the one after the last data
 flit. A frame that shows a newer PSN passes over PSNs that were never sent.
-That alone is allowed, because an initialization drops a data flit that a
-link transmit has taken but not started, but the frame's ``PSN_LOW`` must
-not hold such a PSN open and the partner must never be about to NAK one.
+The check allows that, but the frame's ``PSN_LOW`` must not hold such a PSN
+open and the partner must never be about to NAK one.
 From a control flit with ``INIT_ACK`` until the path's next data flit, every
 frame must show ``PSN_LOW`` equal to its next PSN, because the
 initialization closed every open PSN entry of the bundle's paths. The
@@ -823,14 +813,6 @@ tracking starts again after any block that the partner could not decode or
 did not hear, on a lock loss, on a new epoch and on every restart flit,
 since a lost block can hide a data flit.
 
-On the current design seed 115 breaks the first rule. A control flit that
-goes out while a taken data flit waits for its payload names that flit's
-PSN, the flush then drops the flit, and the next frame shows a PSN one to
-three further on. Link transmit's ``a_psn_order`` assertion fires in the
-same tries. In seed 115 ``PSN_LOW`` covers the PSNs passed over, so the
-partner NAKs none of them. Seed 81, whose INIT also follows a soft block,
-breaks the same rule once, and both seeds are listed in
-``dv/known_failures``.
 Seed 117 expects at least min(n, N) of n escalations of one cycle to reach
 a decoder, where N is the number that the interface specification
 (Escalation) makes sure at that rate. The hold keeps six blocks and the
