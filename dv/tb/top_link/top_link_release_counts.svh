@@ -381,7 +381,7 @@ task automatic release_idle_round(input int round, input int busy_cycles, input 
   // The idle VC's last flit leaves the partner before the initialization
   g_bundle[0].u_source.response_permille = idle == 1 ? 0 : 1000;
   waited = 0;
-  while ((release_idle_queued(idle) != 0 || (flit_valid[0] && flit_vc[0] == idle)) &&
+  while ((release_idle_queued(idle) != 0 || (flit_valid[0] && int'(flit_vc[0]) == idle)) &&
          waited < RELEASE_EVENT_LIMIT) begin
     @(posedge clk);
     waited++;

@@ -112,7 +112,7 @@ task automatic release_flush_psn();
     near = 1'b0;
     for (int i = 0; i < 2; i++) begin
       arrived = `PARTNER(0).data_seen_at[i];
-      if (arrived >= stop_at - RELEASE_FLUSH_BEFORE && arrived <= stop_at + RELEASE_FLUSH_AFTER)
+      if (arrived >= stop_at - longint'(RELEASE_FLUSH_BEFORE) && arrived <= stop_at + longint'(RELEASE_FLUSH_AFTER))
         near = 1'b1;
     end
     if (near) near_tries++;
