@@ -247,6 +247,13 @@ path.
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      - A typical neighbour
 
+The two budgets do not add up to one period. A unit's path from a register
+to an output may take 70% of the period, and its neighbour's path from that
+input to a register 70% as well, so a joined path of up to 1.4 periods passes
+both layouts. Layout thus times each unit against its budget but not the paths
+between units, which only the whole block's synthesis times, flat and before
+layout (see the README's known issues).
+
 A unit whose ports meet registers in its parent, with no logic in between,
 may give all four port delays in ps instead (``PNR_PORT_DELAYS_`` in
 ``pnr/units.mk``, which the constraints read as ``UNIT_PORT_DELAYS``). Only
@@ -451,11 +458,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_esc_queue``
      - whole
-     - 22,273, 47,788 (3,837)
+     - 22,367, 45,915 (1,764)
      - 8
-     - 17,570, 28%
-     - 61.5, 381.0
-     - 26.5, 5.5
+     - 17,436, 28%
+     - 103.9, 401.1
+     - 28.8, 8.8
      - 0
      - equivalent
      - pass
@@ -591,11 +598,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_link_tx``
      - whole
-     - 61,965, 74,657 (1,838)
+     - 61,911, 75,378 (1,823)
      - 0
-     - 9,945, 45%
-     - 274.9, 498.6
-     - 25.3, 12.2
+     - 9,992, 45%
+     - 187.0, 444.0
+     - 31.2, 11.5
      - 0
      - equivalent, x of the RTL as any value
      - pass
@@ -661,11 +668,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_replay_buffer``
      - whole
-     - 34,040, 39,790 (1,729)
+     - 34,249, 40,360 (1,711)
      - 2
-     - 10,480, 42%
-     - 339.3, 527.7
-     - 9.5, 9.6
+     - 10,535, 42%
+     - 261.2, 500.3
+     - 31.3, 10.9
      - 0
      - equivalent
      - pass
@@ -711,21 +718,22 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_flit_store``
      - PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
-     - 23,444, 41,440 (3,717)
+     - 23,463, 40,595 (2,558)
      - 24
-     - 42,238, 42%
-     - 328.3, 518.2
-     - 48.0, 7.4
+     - 42,095, 41%
+     - 354.2, 546.7
+     - 53.9, 13.6
      - 0
      - equivalent
      - pass
 
 
 The escalation queue is the unit that the port clock for each corner was
-first tried on. It has 22,273 cells after synthesis and 47,788 after layout,
-of which 3,837 are hold buffers and 18,595 are the buffers on its 18,596 port
-bits. Under one port clock it had 77,260 cells, most of them hold buffers, and
-needed the second hold repair. The deskew RAM went from 9,441 cells to 5,008.
+first tried on. Under one port clock it had 77,260 cells, most of them hold
+buffers, and needed the second hold repair. With a port clock for each corner
+it now has 22,367 cells after synthesis and 45,915 after layout, of which
+1,764 are hold buffers and most of the rest the buffers on its 18,596 port
+bits. The deskew RAM went from 9,441 cells to 5,008.
 
 The soft hold RAM passes with the second repair on the global routes and
 hold aimed 40 ps past zero, with 7,162 hold buffers. Hold aimed 10 ps past

@@ -17,9 +17,9 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out, and `top_link` seed 99 shows it ending with nothing lost. It does not pass every sign-off check: the last full-size synthesis misses 533 MHz by 48.9 ps in its timing report, and the soft decoder's own logic outside its submodules is not laid out. These and the other open cases are listed under Known issues.
+This is release 1.0. Every feature of the requirements is built, and no data corruption or hang is known; one restart case of the design review (LF-3) stalls a path until a timeout ends it, under settings that the defaults rule out, and `top_link` seed 99 shows it ending with nothing lost. It does not pass every sign-off check: the last full-size synthesis misses 533 MHz by 53.6 ps in its timing report, the unit port budget of the layout constraints adds up to more than one period between two units, and the soft decoder's own logic outside its submodules is not laid out. These and the other open cases are listed under Known issues.
 
-Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 68 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, a partner that restarts twice while the block waits for its answer, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound and every control flit of the block against the rule for missing records, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of this round but misses by 48.9 ps in the last one, and the top bench's smoke test passes on the whole block's netlist from unknown values.
+Every unit is built and joined at the top, and the block carries traffic end to end. The top-level bench runs 73 tests by seed in the simulator and in Verilator: bring-up, loss, replay, reorder, wrap, duplicates, backpressure, reset and restart, the soft path (escalation, queue overflow, a path lost during soft decoding, soft miscorrection, fields of soft-decoded flits that must be ignored), health and power (bad paths, consolidation at low load, leader and follower, wake), the register map and interrupts, the protocol models' counterexamples, the closure tests (soft commits across a bundle stop, receive silence, withheld link-state words, wakes from either end with slow PHY power, every status register, replay path choice by health, restart answers that outlive a DOWN, a partner that restarts twice while the block waits for its answer, four-path bundles at full load), a load that moves between bundles, a path parked at both ends and woken, repeated losses on one path, escalations that a DOWN cuts short, the credits of a VC left idle by an initialization, the frames just after an initialization's flush, soft results of every bundle, escalations that start in one cycle on several paths, and eight seeds of a mixed random test. On every seed the link-partner model checks its unused credits against the specification's bound (max(R, 17) for a VC that has carried nothing since the initialization), every control flit of the block against the rule for missing records, and the PSNs of the block's frames against the header and initialization rules, and the top checker asserts that `INIT_ACK` goes out only with credit counts taken after the initialization. Every bench starts its flops and RAMs from a random state. The throughput, latency, accuracy and low-load targets are met, the bad-path target once the path has turned DEGRADED (see Known issues), the whole block met 533 MHz at full size in two synthesis runs of the previous round but misses by 53.6 ps in the last one, on the RTL as committed, and the top bench's smoke test passes on the whole block's netlist from unknown values.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -48,7 +48,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits arriving at every beat of the output's block (mean 38.9) | `make test` (`top_link` seed 3) |
-| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,072 flits of a capacity of 77,890, none lost), in the simulator; 98.14% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
+| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5, no loss | at least 98% of payload capacity over 100,000 cycles | 98.95% over 100,000 cycles (77,069 flits of a capacity of 77,889, none lost), in the simulator on the RTL as committed; 98.17% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
 | Four-path bundles at full load: two bundles of four paths at line rate, both VCs, raw BER 1e-5, uniform and then in runs of up to 15 flits | no figure for one bundle; no loss, credits within the specification's limits | bundle 0 delivered 99.47% and bundle 1 99.88% of their payload capacity in the uniform window (99.68% together), 87.26% and 99.51% in the bursty one (93.38%), none lost, in the simulator on the committed RTL; at most 69 unused credits on one VC (bound 99 of the interface specification). The row of earlier rounds (98.96% uniform, 98.59% bursty) came from an older tree; the tree at the start of this round gave 93.43% bursty as well | `make test` (`top_link` seed 98) |
 | Load moving between bundles: two bundles of four paths at line rate, raw BER 1e-5, one busy in both directions on both VCs and the other idle, then the reverse, then back | no figure for one bundle; no loss, credits within the specification's bound | the newly busy bundle delivered 96.56%, 97.03% and 97.80% of its payload capacity over the 4,000 cycles after each move in the simulator (96.53%, 97.40% and 97.91% in Verilator), against 99.50% and 99.88% for bundles 0 and 1 in the uniform window of seed 98 run in the simulator on the same tree; at most 47 unused credits on one VC (bound 99), 40 to 47 still held by a partner after its bundle fell idle and 17 by one that had not been busy, none lost | `make test` (`top_link` seeds 110 and 98) |
 | Repeated losses on one path of a four-path bundle: three rounds of six of the block's flits and six of the partner's lost in a row, then 1,600 cycles of every block lost at the partner | no figure; every flit delivered once and in order, each lost flit within the replay wait bound of the test plan | 18 flits lost in bursts stored at the partner after at most 373 cycles (bound 3,628), 121 lost in the blackouts after at most 1,297 (bound 21,549) in the simulator, 416 and 1,346 in Verilator, replayed 47, 46 and 46 times on the other three paths, 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
@@ -89,11 +89,11 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block was synthesized at full size six times in this round (`make synth`, unit `tro_top`, about 13 to 20 minutes and 8 GB each). On the tree at the start of the round it missed by 52.9 ps in the timing report (TNS -7,921.9 ps), in three groups: a soft decoder's state into the soft flit check's payload buffer, the path manager's newest link-state word into itself and the switch scheduler's counts into themselves, with the multipath scheduler's score into the replay buffer's free report at -20.8 ps behind them. After the changes to those four units and the replay buffer's margin it met the clock with 100 ps in the estimate and 25.6 ps in the report, and with `INIT_ACK` after the credit zeroing with 89 ps and 22.5 ps, TNS 0 both times. A data flit that also ends answering, a change of a few gates in the path manager, gave 75 ps and -10.8 ps, on a path inside a replay buffer's window from its timer to the replay marks of its PSN entries (`local_mark_hit`), which now compares a cycle ahead from a register. The next run missed by 153.9 ps on a path that had not changed, from one path's `ENABLE` through the top's bundle membership compares into link transmit's header registers, whose nets were left with slews of over 400 ps; the top now takes that membership from registers. The last run, on the RTL as committed, has 54 ps in the estimate and misses by 48.9 ps in the report (TNS -1,081.1 ps, design review LF-23), again on paths that met the clock in the runs before: the encoder's beat counter into its output data through nets of 135 and 58 loads with slews near 400 ps, the multipath scheduler's taken flags into its scores, and a replay buffer's entry count into its free report. That run is the row below. Runs of nearly the same RTL thus spread by over 100 ps in the report, mostly through the buffering of a few heavy nets, and the margin of the whole block is within that spread. Hold at the fast corner is -23.0 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
+Setup slack is judged by synthesis's layout estimate at the slow corner, as `make synth` does, with the timing report's own slack beside it, and both must be positive. The whole block is synthesized at full size by `make synth`, unit `tro_top` (about 15 minutes and 8 GB here). On the RTL as committed it has 20 ps in the estimate and misses by 53.6 ps in the report (TNS -536.0 ps). The ten failing endpoints are the bits of one path's score in the multipath scheduler, and their path loses some 400 ps in its first two cells: path 7's score register, a flop of the smallest drive, feeds 24 loads at a slew of 331 ps, and the inverter after it 17 loads at 219 ps, which synthesis left unbuffered. The next endpoints have 4.6 ps (a replay buffer's entry count into its free report) and 10.1 ps. The runs of the previous round, on RTL that differed in a few units each time, ranged from 25.6 ps to -153.9 ps in the report, each time on another path through a few heavy nets, so runs of nearly the same RTL spread by more than the whole block's margin (design review LF-23). Hold at the fast corner is -21.5 ps before the clock tree, for layout to repair. The unit rows marked as changed come from `make synth` of each unit alone on the tree that carried its change; the other rows are from the previous round.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report |
 |---|---|---|---|---|---|
-| Whole block, full size | 3,362,736 | 432 | 859,793 | 54 ps | -48.9 ps, TNS -1,081.1 ps (the encoder's beat counter, the multipath scheduler's taken flags, a replay buffer's entry count); 25.6 ps and 22.5 ps, TNS 0, in two runs earlier in the round, and -52.9 ps at the start of the round |
+| Whole block, full size | 3,367,560 | 432 | 860,532 | 20 ps | -53.6 ps, TNS -536.0 ps (ten bits of the multipath scheduler's score of path 3, from path 7's score through a flop and an inverter that drive 24 and 17 loads); 25.6 ps and 22.5 ps, TNS 0, in two runs of the previous round, and -48.9 ps at its end |
 | Receive adapter (changed) | 20,515 | 32 | 11,971 | 93 ps | 235 ps |
 | Hard decoder | 102,818 | 16 | 38,804 | 24 ps | 156 ps |
 | Product-code encoder | 10,497 | 0 | 1,477 | 2 ps | 411 ps |
@@ -131,7 +131,7 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Deskew RAM | `WIDTH=512 DEPTH=24` | 2,078 | 5,008 (1,171) | 8 | 2,757, 22% | 734.1, 972.9 | 10.9, 3.1 | 0 | equivalent | pass |
 | Receive adapter | whole | 20,515 | 48,422 (18,811) | 32 | 14,402, 24% | 241.3, 477.8 | 33.2, 0.6 | 0 | equivalent | pass |
 | Product-code encoder | whole | 10,497 | 12,503 (317) | 0 | 1,640, 45% | 539.2, 628.0 | 33.5, 9.4 | 0 | equivalent | pass |
-| Escalation queue | whole | 22,273 | 47,788 (3,837) | 8 | 17,570, 28% | 61.5, 381.0 | 26.5, 5.5 | 0 | equivalent | pass |
+| Escalation queue | whole | 22,367 | 45,915 (1,764) | 8 | 17,436, 28% | 103.9, 401.1 | 28.8, 8.8 | 0 | equivalent | pass |
 | Register block | `PATHS=2 BUNDLES=1` | 10,913 | 12,245 (293) | 0 | 1,539, 44% | 371.3, 626.2 | 40.1, 10.8 | 0 | equivalent | pass |
 | Hard decoder: row stage | whole | 15,403 | 18,889 (1,010) | 0 | 2,284, 46% | 468.5, 882.1 | 36.9, 12.1 | 0 | equivalent | pass |
 | Hard decoder: engine | whole | 26,158 | 31,304 (1,115) | 0 | 3,825, 45% | 320.4, 797.8 | 26.6, 9.1 | 0 | equivalent | pass |
@@ -145,23 +145,23 @@ The 432 macros of the block are the deskew buffers (eight 128x64 register files 
 | Link transmit: word CRC term | `DATA_W=512` | 2,890 | 3,469 (0) | 0 | 489, 46% | 92.4, 417.5 | 173.0, 74.4 | 0 | equivalent | pass |
 | Link transmit: fixed-field CRC term, port delays of the registers around it | `DATA_W=3168` | 27,218 | 35,635 (0) | 0 | 4,578, 47% | 214.2, 944.3 | 291.4, 120.3 | 0 | equivalent | pass |
 | Link transmit: trailer CRC advance | `DATA_W=32` | 168 | 233 (0) | 0 | 31, 49% | 245.8, 483.8 | 104.2, 40.3 | 0 | equivalent | pass |
-| Link transmit, whole | whole | 61,965 | 74,657 (1,838) | 0 | 9,945, 45% | 274.9, 498.6 | 25.3, 12.2 | 0 | equivalent, x of the RTL as any value | pass |
+| Link transmit, whole | whole | 61,911 | 75,378 (1,823) | 0 | 9,992, 45% | 187.0, 444.0 | 31.2, 11.5 | 0 | equivalent, x of the RTL as any value | pass |
 | Soft decoder: cross check | whole | 6,496 | 7,218 (0) | 0 | 934, 44% | 810.4, 1040.8 | 102.2, 48.0 | 0 | equivalent | pass |
 | Soft decoder: SISO soft input | whole | 5,111 | 6,070 (0) | 0 | 643, 45% | 5.8, 361.2 | 69.5, 23.7 | 0 | equivalent | pass |
 | Soft decoder: SISO least reliable | whole | 7,291 | 7,835 (33) | 0 | 1,024, 42% | 438.3, 866.1 | 53.9, 14.0 | 0 | equivalent | pass |
 | Soft decoder: SISO candidates | whole | 12,179 | 14,996 (1,285) | 0 | 1,846, 46% | 631.6, 961.1 | 9.5, 9.0 | 0 | equivalent | pass |
 | Soft decoder: SISO choice | whole | 11,837 | 13,153 (336) | 0 | 1,575, 43% | 549.1, 927.2 | 9.8, 9.8 | 0 | equivalent | pass |
 | Soft decoder: SISO extrinsic | whole | 9,564 | 11,708 (475) | 0 | 1,372, 46% | 433.3, 865.4 | 10.6, 10.4 | 0 | equivalent | pass |
-| Replay buffer | whole | 34,040 | 39,790 (1,729) | 2 | 10,480, 42% | 339.3, 527.7 | 9.5, 9.6 | 0 | equivalent | pass |
+| Replay buffer | whole | 34,249 | 40,360 (1,711) | 2 | 10,535, 42% | 261.2, 500.3 | 31.3, 10.9 | 0 | equivalent | pass |
 | Multipath scheduler | whole | 6,805 | 7,884 (132) | 0 | 948, 44% | 101.0, 410.7 | 11.7, 10.7 | 0 | equivalent | pass |
 | Path manager | whole | 27,266 | 30,799 (718) | 0 | 3,472, 8% | 195.4, 442.5 | 36.8, 11.1 | 0 | equivalent | pass |
 | Soft flit check | whole | 32,258 | 36,748 (738) | 0 | 5,315, 43% | 221.3, 475.6 | 27.7, 15.8 | 0 | equivalent, x of the RTL as any value | pass |
 | Switch scheduler | `PATHS=2 BUNDLES=1 SLOTS=64` | 9,504 | 10,173 (126) | 0 | 1,430, 42% | 461.7, 627.8 | 19.4, 12.5 | 0 | equivalent, x of the RTL as any value | pass |
-| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,444 | 41,440 (3,717) | 24 | 42,238, 42% | 328.3, 518.2 | 48.0, 7.4 | 0 | equivalent | pass |
+| Flit store | `PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32` | 23,463 | 40,595 (2,558) | 24 | 42,095, 41% | 354.2, 546.7 | 53.9, 13.6 | 0 | equivalent | pass |
 
-The escalation queue, which had the worst hold padding, has 47,788 cells after layout where it had 77,260 under one port clock for both corners; 3,837 of them are hold buffers and 18,595 are port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit sits alone between registers in link transmit, so its ports take a register's clock-to-output, setup and hold from the library instead of the unit port budget, which had left its XOR cone 40% of the period and failed it by 163.2 ps. The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%, and the hard decoder whole takes its settings at 16% and passes at its second attempt, the first having been stopped by the machine running out of memory in detailed routing. Link receive's first run whole met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes. Link transmit whole reads a fourth frame buffer as x through its 2-bit pointers and is proved the same way; with that x to be matched its proof ended undecided after 1,200 s.
+The escalation queue, which had the worst hold padding, has 45,915 cells after layout where it had 77,260 under one port clock for both corners; 1,764 of them are hold buffers and most of the rest port buffers. Paths from an input straight to an output no longer have a minimum delay of their own. The soft hold RAM and the hard decoder's escalation still repair hold once more on the global routes, because the macros' 50 ps hold asks for buffers on every port bit that reaches them, and these two and the receive adapter aim hold repair 40 ps past zero, because the clock tree's spread, and with it the port clock's span, comes out otherwise on the extracted wires than on the estimates that repair sees. The fixed-field CRC term of link transmit sits alone between registers in link transmit, so its ports take a register's clock-to-output, setup and hold from the library instead of the unit port budget, which had left its XOR cone 40% of the period and failed it by 163.2 ps. The hard decoder's escalation passes at its second attempt, at 12% utilization after global routing overflowed at 25%, and the hard decoder whole takes its settings at 16% and passes at its second attempt, the first having been stopped by the machine running out of memory in detailed routing. Link receive's first run whole met timing but its proofs ended undecided, because of the payload RAMs' reads past their depth, and its second, proved with that x taken as any value, passes. Link transmit whole reads a fourth frame buffer as x through its 2-bit pointers and is proved the same way; with that x to be matched its proof ended undecided after 1,200 s.
 
-The soft flit check, the switch scheduler, the multipath scheduler, the replay buffer, link receive's window, the path manager and the flit store were laid out on their final RTL, the last two with the fix of the stale credit counts in the first `INIT_ACK` control flit, the path manager again with a data flit ending answering, and the replay buffer again with its expiry compare from a register. The top's registered bundle membership, the last RTL change, lies outside every layout unit. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder whole (366,698 cells) with its array (155,834 cells of flops holding one code block, with no submodule and no size parameter) and the SISO unit whole, and the top, which is covered unit by unit.
+Every unit in the table was laid out on the RTL as committed. The last changes touched the escalation queue (a copy keeps the write port until it ends), the flit store (idle limits and epoch counts restart at an initialization), the replay buffer and link transmit (the PSN a path goes on from after a flush), and the top (every escalation that a restart ends counts as an overflow), and the first four were laid out again on them, each with `make build/pnr/UNIT.result` and `PNR_CORES=2`, two to four at a time, in 3 to 9 minutes each. The top and the path slice lie outside every layout unit. The soft flit check and the switch scheduler at its reduced size read arrays past their ends, and are proved with the RTL's x there taken as any value, as link receive's payload RAM is (`doc/layout.rst`). Not laid out: the soft decoder whole (366,698 cells) with its array (155,834 cells of flops holding one code block, with no submodule and no size parameter) and the SISO unit whole, and the top, which is covered unit by unit.
 
 ### Equivalence
 
@@ -222,9 +222,10 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 ## Known issues
 
 - Credits are kept per source bundle and VC, not per output, so an output that the random destinations keep saturated holds credits that the other output's flits could use. Two four-path bundles at full load (`top_link` seed 98) deliver 98.96% of their payload capacity together over the bench's window with uniform traffic, because each output is offered exactly its capacity on average: one output builds a backlog in the switch while the other is offered less than it can send, and bundle 1's output carried 97.9%. Over a 30,000-cycle window (`scripts/run_bench` with `RUN_PLUSARGS=+throughput_cycles=30000`, outside CI) bundle 0's backlog grew to about 250 flits, the partners were short of credits in 0.9% and 1.7% of their block times with bursty traffic, and bundle 1's output carried 98.5% (uniform) and 97.8% (bursty), every flit delivered. The same test leaves 38 to 48 unused credits a VC with the partner after the drain, because credits lent while the VC was busy stay with the partner; the interface specification's bound (Credits and BSNs) allows 99 for a four-path bundle, and the partner model checks it on every seed. On the committed RTL the bursty window of seed 98 gave bundle 0 only 87.26% (93.38% for both bundles), with partner 0 short of credits in 149 block times, so bursts across outputs cost more than the uniform figure shows; the cause was not studied further this round.
-- Full-size timing is not closed in the last run. The whole block on the RTL as committed has 54 ps in synthesis's estimate but misses 533 MHz by 48.9 ps in the timing report (TNS -1,081.1 ps, `make synth`, unit `tro_top`), on the encoder's beat counter into its output data, the multipath scheduler's taken flags into its scores and a replay buffer's entry count into its free report, none of which changed since the runs that met the clock (design review LF-23). The best runs of the round met it with 25.6 ps and 22.5 ps (TNS 0). Each of the two runs since then showed a new worst path that had met the clock before, once after a change in another unit, and the worst of them ran through nets with slews of 400 ps or more, so the spread between runs is larger than the margin. This is the third round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps at the start of this round), and the miss stays listed with the last figure and the best one. The multipath scheduler alone has 6 ps in the estimate and 55.6 ps in the report, short of the margin that the whole block needs. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures, and the paths between units rest on the unit port budget of the layout flow document. Hold is -23.0 ps at the fast corner before the clock tree.
+- Full-size timing is not closed. The whole block on the RTL as committed has 20 ps in synthesis's estimate but misses 533 MHz by 53.6 ps in the timing report (TNS -536.0 ps, `make synth`, unit `tro_top`), on one path's score in the multipath scheduler, driven from another path's score through a flop and an inverter with 24 and 17 loads that synthesis left unbuffered (design review LF-23). The best runs of the previous round met it with 25.6 ps and 22.5 ps (TNS 0), and each run since has shown a new worst path that had met the clock before, so the spread between runs is larger than the margin. This is the fourth round of full-size timing fixes (-275 ps, -205.3 ps, -52.9 ps and -48.9 ps at the ends of the earlier rounds), and the miss stays listed with the last figure and the best one. The multipath scheduler alone has 6 ps in the estimate and 55.6 ps in the report, short of the margin that the whole block needs. The whole block is also far past what one layout run takes and is laid out unit by unit, so no layout of the whole block confirms these figures. Hold is -21.5 ps at the fast corner before the clock tree.
+- The unit port budget of layout is not consistent. The unit constraints (`syn/tro_unit.sdc`, layout flow document, Constraints and port budget) let every input arrive at 30% of the period and ask every output by 70%, so a unit's path from a register to an output may take 70% of the period and its neighbour's path from that input to a register 70% as well, 140% of the period together. A joined path that takes up to 1.4 periods passes both unit layouts, for example 1,000 ps on each side of a port with 273 ps of slack each, against 1,876 ps. Layout therefore does not time the paths between units. Only the whole block's synthesis times them, flat and before layout, and its last run misses by 53.6 ps in the timing report on a path inside the multipath scheduler, every path between units meeting the clock there (`make synth`, unit `tro_top`). Making the budgets add up to one period (outputs due by 30% of the period, when the inputs arrive, or a budget per interface) would change the constraints of every unit, and each of the 41 layout units would have to be laid out again and its ports' logic fitted to the tighter side, which was not done this round.
 - The path manager alone has 18 ps of setup slack in synthesis's layout estimate and 19.9 ps in its timing report (`make build/synth/tro_path_manager.result`), against the margin of 25 ps in both that we aim for, because the whole block comes out slower than its units. It had 2 ps and 1.6 ps before a data flit was made to end answering, 7 ps and 32.3 ps on the same machine before `INIT_ACK` was made to wait for the credit zeroing, and 12 ps and 15.1 ps before the link-state words were applied as successor lists. The worst paths did not move: they run from the received link-state words (`ls_word`) into the partner view and the newest counter, and none passes through the new logic. Synthesis aims at the clock period and stops adding speed once the estimate meets it, and the unit's nearest paths start at ports that the unit constraints let arrive at 30% of the period (the received link-state words, the configuration and the health events). Three other forms of the `INIT_ACK` change gave 0 to 18 ps in the estimate and -13.7 to 9.7 ps in the timing report, two of them negative there, and the third let `INIT_ACK` through in the cycle of a timeout's flush. Earlier runs on slightly different RTL gave 0 to 15 ps and -13.4 to 32.3 ps, so these figures move by some 20 ps with small edits anywhere in the unit.
-- The flit store's timing report moves by far more than its logic changes. Five forms of the change that restarts the idle limits and epoch counts at an initialization, equal in function at full size, gave 4 to 30 ps in synthesis's estimate and -117.4 to 100.6 ps in the timing report (`make build/synth/tro_flit_store.result`), four of them negative there, on paths that do not pass through the changed logic: into the slot table's candidate address, the sweep and the reorder lookahead. In the first form the worst path runs through a net of 132 loads with a slew of 451 ps, which the timing report does not repair. The committed form has 4 ps and 100.6 ps. The store's layout and equivalence rows come from the tree before this change and were not run again.
+- The flit store's timing report moves by far more than its logic changes. Five forms of the change that restarts the idle limits and epoch counts at an initialization, equal in function at full size, gave 4 to 30 ps in synthesis's estimate and -117.4 to 100.6 ps in the timing report (`make build/synth/tro_flit_store.result`), four of them negative there, on paths that do not pass through the changed logic: into the slot table's candidate address, the sweep and the reorder lookahead. In the first form the worst path runs through a net of 132 loads with a slew of 451 ps, which the timing report does not repair. The committed form has 4 ps and 100.6 ps.
 - The multipath scheduler alone meets the clock by 6 ps in synthesis's layout estimate (55.6 ps in the timing report, `make synth`, unit `tro_multipath_sched`), short of the 25 ps aimed for in both as margin for the whole block, which comes out slower than its units. Its latest paths by the estimate run from an input straight to an output (`m_desc_ready` or `s_replay_req` to `m_desc`) and from the path map into the registered replay targets. Synthesis builds a unit just fast enough and trades the rest of the period for area, so shorter logic on these paths came back as smaller cells: the due register, the round from registers and the offer data in bus order took the report from 4.6 ps to 55.6 ps, but the estimate stayed between 1 and 15 ps in every build we tried. Built with synthesis aiming at 97% of the period, a trial outside the flow, the same RTL had 65 ps in the estimate and 88.7 ps in the report for 0.9% more area. We left the aim of the flow alone, because it applies to every unit.
 - The bad-path share is under 10% once the path is DEGRADED (5.9% over cycles 10,000 to 20,000) but 10.5% to 10.6% over the whole 20,000 cycles, because the path carries half the flits until its health figure crosses the threshold. The requirement can be read either way; we measure the share after the first 10,000 cycles.
 - The partner model's check of missing records learns a path's state at the block from its power request. It skips the first 400 cycles after a path powers down, because flits built before that can still arrive, and it cannot see the accept of a woken path, only that a request of the record's epoch was sent in time. Its credit check reads the partner's own count (credit limit less next BSN), which is at most the store's, so a breach that never reaches the partner is not seen.
