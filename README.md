@@ -165,7 +165,7 @@ Every unit in the table was laid out on the RTL as committed. The last changes t
 
 ### Equivalence
 
-`make eq` synthesizes each unit of `syn/synth.mk` again and proves the netlist equal to its RTL, with the macros compared at their pins. It was run on the RTL as committed, unit by unit with `make build/eq/UNIT.result`, and every unit but the whole block is proved equivalent: 26 units from the clock gate (3 cells, with the glitch rule off) to the soft decoder (375,541 cells, 243 s of proof and 8.5 GB) and the flit store (219,448 cells, 258 s). The soft flit check, link receive and link transmit read arrays past their ends and are proved with that x taken as any value, as in layout. The whole block (`tro_top`) was not run, because the proof's memory grew from 2.7 GB at 103,000 cells to 8.5 GB at 376,000, far past this machine's 23 GB at 3.4 million cells.
+`make eq` synthesizes each unit of `syn/synth.mk` again and proves the netlist equal to its RTL, with the macros compared at their pins. It was run unit by unit with `make build/eq/UNIT.result`, and every unit but the whole block is proved equivalent: 26 units from the clock gate (3 cells, with the glitch rule off) to the soft decoder (375,541 cells, 243 s of proof and 8.5 GB). The four units whose RTL changed last were proved again on the RTL as committed: the escalation queue, the replay buffer, link transmit and the flit store (219,906 cells, 75 s of proof); the other rows are of RTL that has not changed since. The soft flit check, link receive and link transmit read arrays past their ends and are proved with that x taken as any value, as in layout. The whole block (`tro_top`) was not run, because the proof's memory grew from 2.7 GB at 103,000 cells to 8.5 GB at 376,000, far past this machine's 23 GB at 3.4 million cells.
 
 ### Netlist simulation
 
@@ -179,9 +179,9 @@ Every unit in the table was laid out on the RTL as committed. The last changes t
 | `datapath_loop` 1 | encoder, receive adapter, hard decoder | pass: 395,145 bench checks, 89,350 cycles after reset with no unknown control output, 85,948 encoder, 46,146 adapter and 56,840 decoder transfers with known fields | about 2 s | 32 s in all | 494 MB |
 | `datapath_loop` 2 | encoder, receive adapter, hard decoder | pass: 395,472 bench checks, 89,426 cycles, 86,073 encoder, 46,160 adapter and 56,889 decoder transfers with known fields | | 47 s | 454 MB |
 | `datapath_loop` 3 | encoder, receive adapter, hard decoder | pass: 394,794 bench checks, 89,280 cycles, 85,882 encoder, 46,134 adapter and 57,059 decoder transfers with known fields | | 57 s | 473 MB |
-| `top_link` 1 | whole block, 3,362,736 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,706 beats of `m_tx_valid` and 32 APB reads with known fields | | 145 s | 4.9 GB at the peak |
+| `top_link` 1 | whole block, 3,367,560 cells and 432 macros | pass: 1,048 bench checks, every link up and the traffic delivered and checked by the scoreboard; 6,275 cycles after reset with no unknown control output, 11,717 transfers (`m_tx_valid` beats and APB reads) with known fields | | 96 s | not measured |
 
-Earlier tries of the top run on a netlist of the tree at the start of the round were stopped on the shared machine's memory before 3,000 cycles after reset. The netlists of two earlier runs of the round passed the same way (3,368,168 cells in 119 s and 3,365,768 cells in 65 s).
+The datapath rows are from the previous round, whose encoder, receive adapter and hard decoder RTL has not changed since. The top row is from the netlist of the last full-size run, on the RTL as committed.
 
 ## Building and testing
 
