@@ -272,6 +272,27 @@ module tb_esc_queue;
   int sustained_cases = 0;
   int line_rate_cases = 0;
 
+  // Cases run, by rate, escalations of the cycle and copies lost
+  covergroup case_cg with function sample (int kind, int count, int lost);
+    kind_cp: coverpoint kind {
+      bins sustained = {KindSustained};
+      bins line_rate = {KindLineRate};
+    }
+    count_cp: coverpoint count {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+    lost_cp: coverpoint lost {
+      bins none = {0};
+      bins some = {[1 : Entries]};
+    }
+    kind_count_cx: cross kind_cp, count_cp;
+  endgroup
+
+  case_cg case_coverage = new();
+
   // Runs the schedule from reset. Every path pushes its block 0 when its
   // verdict comes if it is escalated, and the escalated blocks end together
   // so their verdicts come in one cycle.
@@ -357,6 +378,7 @@ module tb_esc_queue;
         ranked++;
       end
     end
+    case_coverage.sample(kind, count, count - reached);
     if (kind == KindLineRate) begin
       line_rate_cases++;
       if (reached < line_rate_fewest[count]) line_rate_fewest[count] = reached;

@@ -915,7 +915,7 @@ module replay_buffer_agent #(
     if (back > psn_offset(model_next, model_low)) resume = model_low;
     else resume = (model_next - back) & (PsnSpace - 1);
     flush = 1'b1;
-    flush_psn = (model_next - back) & (PsnSpace - 1);
+    flush_psn = `TRO_PSN_W'((model_next - back) & (PsnSpace - 1));
     freed = 0;
     for (int e = 0; e < ENTRIES; e++) if (entry_used[e]) freed++;
     for (int e = 0; e < ENTRIES; e++) begin
