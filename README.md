@@ -64,7 +64,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Replay buffer formal proof at 4 data entries | proved | no loss (an entry freed only after an ACK of its own flit with a matching generation, or a flush), no duplicate replay, a marked flit requested within 14 cycles, a port's mark in the data entry within 3 cycles, a freed flit reported within 8, every flit taken recorded at the next PSN: bounded at depth 11 (`make formal`) and 12 (`make formal-deep`), not closed unbounded; depth 11 reaches the whole 3-cycle mark lag but not the 14-cycle bound. Replay offers: a marked entry offered after at most 3 offers of other entries, and within 10 cycles while every request is granted within 2, proved unbounded by PDR, each bound met exactly by the cover task in steps 12 and 15 from reset (`tro_replay_buffer_fair`, `make formal`) | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock, ownership, data and order hold | all four run to exhaustion with deadlock detection and a liveness property: 676,895, 291,380, 748,812 and 11,652 states in 73, 27, 71 and 1 seconds (the fourth added later; that run took 289, 101, 237 and 1 seconds under a heavier load) | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed and 2 survivors waived: M13 as equivalent (the slot's output bundle is written before it is read) and M35 as equivalent by reasoning, not by proof (a reset value that only shifts the receive adapter's word counter before lock); M03, M10, M15 and M16 left the table because their lines are gone, and M33 to M36 were drawn in their place | `make mutants` |
-| Line and branch coverage | 90% each | lines 99.1% (4,504 of 4,544), branches 98.9% (1,479 of 1,496), over 125 Verilator runs of 15 benches, by unit below; 315 of 320 covergroup bins and cover properties hit, the other five listed in `dv/coverage_gaps` with their reasons | `make coverage` |
+| Line and branch coverage | 90% each | lines 99.2% (4,520 of 4,556), branches 98.9% (1,487 of 1,504), over 132 Verilator runs of 16 benches, by unit below; 331 of 336 covergroup bins and cover properties hit, the other five listed in `dv/coverage_gaps` with their reasons | `make coverage` |
 
 Coverage by unit, from the same `make coverage` run (files with no process, such as the CRC-32 cells, are not counted; see Known issues):
 
@@ -75,14 +75,14 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 | Hard decoder | 282 of 282 (100.0%) | 132 of 132 (100.0%) |
 | Product-code encoder | 52 of 52 (100.0%) | 24 of 24 (100.0%) |
 | Link receive | 334 of 334 (100.0%) | 147 of 148 (99.3%) |
-| Link transmit | 237 of 252 (94.0%) | 128 of 132 (97.0%) |
-| Replay buffer | 366 of 366 (100.0%) | 124 of 124 (100.0%) |
-| Escalation queue | 241 of 246 (98.0%) | 72 of 72 (100.0%) |
+| Link transmit | 238 of 253 (94.1%) | 130 of 134 (97.0%) |
+| Replay buffer | 373 of 373 (100.0%) | 130 of 130 (100.0%) |
+| Escalation queue | 242 of 247 (98.0%) | 70 of 70 (100.0%) |
 | Soft decoder | 437 of 439 (99.5%) | 136 of 136 (100.0%) |
 | Soft flit check | 143 of 143 (100.0%) | 54 of 54 (100.0%) |
-| Flit store | 612 of 622 (98.4%) | 172 of 172 (100.0%) |
+| Flit store | 615 of 625 (98.4%) | 174 of 174 (100.0%) |
 | Switch scheduler | 291 of 291 (100.0%) | 70 of 70 (100.0%) |
-| Multipath scheduler | 318 of 324 (98.1%) | 55 of 58 (94.8%) |
+| Multipath scheduler | 322 of 324 (99.4%) | 55 of 58 (94.8%) |
 | Path manager | 567 of 569 (99.6%) | 151 of 160 (94.4%) |
 | Register block | 243 of 243 (100.0%) | 74 of 74 (100.0%) |
 | Top and path slice | 133 of 133 (100.0%) | 30 of 30 (100.0%) |
@@ -213,9 +213,9 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 The top bench's Verilator build keeps the tasks of the bench, the link partners and the latency monitor out of line, verilates the soft decoders' line units once as a block of their own and splits long functions, so no single C++ file dominates it. Only the code that runs every cycle is compiled with -O1. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-The last run from a fresh clone, with an empty HOME, on eight cores, took 47 min 36 s of wall clock, against the aim of half an hour, on the RTL as committed; the machine was otherwise idle but for a gate-level run and a few top-level simulations in its first ten minutes. It counted 712 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 364, elab 24 and coverage 164), with the two listed `link_rx` seed 3 runs reported apart. The run before it, on an earlier tree and on a machine loaded with layouts, was stopped after the top's Verilator lint passed its 30-minute limit; lint now runs at the priority of the Verilator builds. Lines reached 99.1% and branches 98.9% over 125 Verilator runs of 15 benches.
+The last run from a fresh clone, with an empty HOME, on eight cores, took 27 min 04 s of wall clock, against the aim of half an hour, on the RTL as committed, on a machine otherwise idle. It counted 734 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 378, elab 24 and coverage 172), with the two listed `link_rx` seed 3 runs reported apart. Lines reached 99.2% and branches 98.9% over 132 Verilator runs of 16 benches. The run before it, on the same RTL, found that the replay buffer bench no longer built in Verilator and that the new escalation copy bench had no covergroup, both since mended.
 
-The top bench's Verilator build needs about 7 minutes on eight free cores: about 4 minutes of verilation on one thread, then about 1,300 s of compile over eight jobs and the link. In CI it competes with the simulator runs, so CI starts every check at a lower priority and gives the Verilator builds theirs back, and the build took 9.9 minutes of wall clock in the last run. The mixed random seeds run a short window in `make test`, with every event and check of the full run, and at full length in `make regress`. In the simulator seed 100 ran 19,646 cycles in 165 s short and 32,086 cycles in 202 s at full length.
+The top bench's Verilator build needs about 7 minutes on eight free cores: about 4 minutes of verilation on one thread, then about 1,300 s of compile over eight jobs and the link. In CI it competes with the simulator runs, so CI starts every check at a lower priority and gives the Verilator builds theirs back, and the build took 5.7 minutes of wall clock in the last run. The mixed random seeds run a short window in `make test`, with every event and check of the full run, and at full length in `make regress`. In the simulator seed 100 ran 19,646 cycles in 165 s short and 32,086 cycles in 202 s at full length.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -246,7 +246,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its simulation model assume that a one writes the bit. If that is wrong, no 1R1W write lands in silicon.
 - The receive adapter keeps two open marker candidates per lane while it searches, so three or more marker-like words within one marker period can delay lock by one period.
 - The SRAM macro shapes fit poorly, and we kept them. Each lane's deskew buffer needs a write and a read of a 512-bit word every cycle, which only the 1R1W register file gives, and its 64-bit width sets eight macros a lane whatever the depth, so 24 of 128 words are used. The soft hold is split into two banks so that an escalation copy can read one bank while arrivals write the other, and the 64-word RAM is the shallowest single-port shape, so 24 of 64 words are used. One bank of 48 words would use 75% of eight macros but would leave the copy only the gaps between arriving blocks.
-- CI took 47 min 36 s from a fresh clone on eight cores in its last run, against the aim of half an hour (54 min 32 s and 54 min 39 s in the two runs before, on a machine shared with layouts). With CI's lower priority for the other checks the top bench's Verilator build took 9.9 minutes of that run, and the simulator runs of the top bench's 68 seeds and the top mutants filled the rest. The limits on a run's wall clock are generous because of the sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI met its aim of half an hour in its last run (27 min 04 s from a fresh clone on eight cores, on an idle machine), but it took 47 to 55 minutes in earlier runs on a machine shared with layouts and simulations, so the aim holds only on a machine of its own. The simulator runs of the top bench's 73 seeds and the top mutants fill most of it. The limits on a run's wall clock are generous because of such sharing (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - The top's RTL file holds about 880 lines of logic, above the house limit of about 600, nearly all of them port connections of the slices and shared units.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, and `tro_crc32_*` and `tro_ram_sp_tile`, which have no process) are not measured by `make coverage`; the `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - The restart exchange takes `RESTART_ACK` only from a control flit whose record for the path carries the new epoch, and an end asks again when the partner restarts after answering (interface specification, Restart exchange; `top_link` seeds 96 and 97, and the restart exchange model of `make model`). An answer two restarts old would carry a matching epoch again; the hold-off and silence limits rule that out by reasoning, and no test reaches it. The link-partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would. Seed 96 lifts the partner's silence limit above the range of `SILENCE_LIMIT` to stand in for flights longer than the bench's lines. From reading the RTL, an end that accepts a request of the other epoch while WAKING does not clear its receive window again, which should be harmless because nothing marks the window while WAKING; no test checks it. An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested. A review of the change on paper (design review, LF-3) found that a partner that restarts twice while the end waits for its `RESTART` clear, with the end hearing nothing of the middle exchange, leaves the partner WAKING until `DOWN_TIMEOUTS` at the end or `WAKE_TIMEOUT` at the partner; it needs twice `RESTART_HOLDOFF` plus the power-ups to stay below `SILENCE_LIMIT`, which the defaults (1,024 and 512) rule out, and it has no fix. `top_link` seed 99 drives it with `RESTART_HOLDOFF` at 260 and `SILENCE_LIMIT` at 1,023, standing in for long flights by muting the line into the block for 573 cycles: the partner stays WAKING for about 5,050 cycles until the block's fourth replay timeout takes the path DOWN, after which both ends come up and every flit is delivered once and in order. The partner model has no `WAKE_TIMEOUT`, so the other ending is not shown. Writing that test found that the link-partner model took `RESTART_ACK` only from a flit of an epoch it had accepted, which the specification does not ask and which had kept the case out of reach; it now takes the answer from any control flit of the path. The same review found that the specification's rule for a missing record leaves out a path in STANDBY (LF-4), which the unit interfaces cover.
