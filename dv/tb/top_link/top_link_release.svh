@@ -3,7 +3,7 @@
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 118;
+localparam int SEED_RELEASE_END = 120;
 
 // Every seed: the partners check their unused credits against the bound of
 // the interface specification and every control flit of the block against
@@ -35,6 +35,8 @@ function automatic string release_test_name(input int index);
     5: return "release_flush_psn";
     6: return "release_soft_other_bundle";
     7: return "release_escalation_burst";
+    8: return "release_timeout_flush";
+    9: return "release_escalation_load";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -49,6 +51,8 @@ task automatic release_test(input int index);
     5: release_flush_psn();
     6: release_soft_other_bundle();
     7: release_escalation_burst();
+    8: release_timeout_flush();
+    9: release_escalation_load();
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -408,3 +412,5 @@ endtask
 `include "top_link_release_counts.svh"
 `include "top_link_release_flush.svh"
 `include "top_link_release_soft.svh"
+`include "top_link_release_timeout.svh"
+`include "top_link_release_load.svh"
