@@ -122,8 +122,8 @@ utilization where its macros would not fit the default core.
      - 10 ps each
      - The repairs see estimated wires, the final timing extracted ones. The
        receive adapter, the soft hold RAM and the hard decoder's escalation,
-       alone and in the whole decoder, aim hold 40 ps past zero, see the
-       results.
+       alone and in the whole decoder, aim hold 40 ps past zero, see Layout by
+       unit.
    * - ``PRE_CTS_TCL``
      - ``pnr/time_reset.tcl``
      - Times the reset from the clock tree on, see below
@@ -135,41 +135,31 @@ utilization where its macros would not fit the default core.
 
 Every macro of the RAM wrappers has all its pins on its left edge, on M4 at
 three times the track pitch. The flow's macro placer turns and flips macros
-freely. Turned by 180 degrees or flipped top to bottom, a macro has its pins
-half a track off M4, and the deskew RAM ended routing with 799 violations at
-the two macros that were placed so. ``pnr/macro_columns.tcl`` therefore places
-every macro itself, before the macro placer runs. The macros stand unturned in
-columns from the right edge of the core, pins towards the cells, each origin on
-a 2.16 um grid upwards (whole rows and M4 tracks) and 0.123 um past a multiple
-of 0.144 um across. At that offset no M3 or M5 track runs over the 0.024 um
-wide pins. A first try on the 0.432 um grid put a track on every pin, the
-router dropped its vias straight onto them, and the deskew RAM ended with 3,211
-violations on the pin edges of all eight macros. The unit's own pins then keep
+freely, and a macro turned by 180 degrees or flipped top to bottom has its
+pins half a track off M4, where the router leaves violations.
+``pnr/macro_columns.tcl`` therefore places every macro itself, before the
+macro placer runs. The macros stand unturned in columns from the right edge
+of the core, pins towards the cells, each origin on a 2.16 um grid upwards
+(whole rows and M4 tracks) and 0.123 um past a multiple of 0.144 um across.
+At that offset no M3 or M5 track runs over the 0.024 um wide pins, so the
+router does not drop its vias straight onto them. The unit's own pins keep
 off the right edge, behind the macros, because the ports of the soft hold RAM
-could not cross the macro column to the cells (global routing overflowed).
+cannot cross the macro column to the cells (global routing overflowed).
 
-The RAM units, the receive adapter and the escalation queue used to repair
-hold once more after the clock tree, past the flow's cap on hold buffers,
-because under one port clock for both corners nearly every port path needed
-padding at the fast corner. With a port clock for each corner the flow's own
-hold repair closes these (the deskew RAM now takes 1,171 hold buffers, where
-it took 4,023 in the second repair alone). One reason for the second repair
-still holds. The RAM macros ask 50 ps of hold at every pin, and in the soft
-hold RAM the 2,048 write data bits and the address run from a port straight
-to the macro pins, each needing some 70 ps of buffers at the fast corner. These
-paths meet hold on the placement's estimates after the clock tree, and on the
-global routes the flow's repair stopped at its cap on hold buffers, counted
-against a unit of 9 cells after synthesis, with 963 ends short. The unit
-missed hold by 13.4 ps, the same with the second repair after the clock tree,
-where it found nothing to do. The soft hold RAM and the hard decoder's
-escalation, alone and in the whole decoder, whose hold data also run from a
-port to the macros, therefore repair hold once more after the flow's repair
-on the global routes, with no cap (``pnr/global_route_hold.tcl``), and route
-the changed nets. That repair met hold on the global routes, and the unit
-still missed by 14.2 ps on the extracted wires, because its few registers set
-the port clock's early latency, which came out at 64 ps there against 84 ps
-on the global routes. These units therefore also aim hold 40 ps past zero, as
-the receive adapter does (see the results).
+The RAM macros ask 50 ps of hold at every pin. In the soft hold RAM the 2,048
+write data bits and the address run from a port straight to the macro pins,
+and each needs some 70 ps of buffers at the fast corner. These paths meet
+hold on the placement's estimates after the clock tree, but on the global
+routes the flow's repair stops at its cap on hold buffers, which it counts
+against the unit's cells after synthesis (9 in the soft hold RAM). The soft
+hold RAM and the hard decoder's escalation, alone and in the whole decoder,
+whose hold data also run from a port to the macros, therefore repair hold
+once more after the flow's repair on the global routes, with no cap
+(``pnr/global_route_hold.tcl``), and route the changed nets. Their few
+registers set the port clock's early latency, which comes out lower on the
+extracted wires than on the global routes (64 ps against 84 ps in the soft
+hold RAM), so these units also aim hold 40 ps past zero, as the receive
+adapter does (see Layout by unit).
 
 Constraints and port budget
 ---------------------------
@@ -186,16 +176,11 @@ its late one. Each port has a separate maximum and minimum delay.
 A neighbour sits at the same corner as the unit, so the port clock has to
 follow the tree of the corner that is being timed. The router keeps one
 latency for a virtual clock in a timing mode, and the flow's two corners are
-two scenes of one mode, so with the flow as it stands the port clock spanned
-the earliest arrival at the fast corner and the latest at the slow one. On the
-escalation queue the tree reached its registers from 152.8 ps to 202.9 ps at
-the fast corner and from 261.6 ps to 346.4 ps at the slow one, and the port
-clock ran from 152.8 ps to 330.6 ps at both. A path from a register to an
-output was then checked for hold at the fast corner against a capture 127.7 ps
-to 177.8 ps after the clock edge at its launching register, and hold repair
-padded nearly every port path: the queue grew from 22,273 cells after synthesis to
-77,260 after layout. A path from an input straight to an output was checked
-against a skew of 177.7 ps and needed a minimum delay of its own.
+two scenes of one mode. With the flow as it stands, the port clock would
+span the earliest arrival at the fast corner and the latest at the slow one.
+A path from a register to an output would then be checked for hold at the
+fast corner against a capture well after the clock edge at its launching
+register, and hold repair would pad nearly every port path.
 
 ``pnr/corner_modes.tcl`` therefore gives each corner a timing mode of its own,
 with one scene and the corner's libraries, and reads every constraint file of
@@ -203,19 +188,17 @@ the flow into both modes. The flow sources it where the platform's own script
 would run, before the libraries are read, and it sources that script first.
 The hook after the floorplan aligns the port clock in each mode, so each
 corner's port clock follows that corner's tree alone. The routed escalation
-queue now has a port clock of 162.8 ps to 203.0 ps at the fast corner and
+queue has a port clock of 162.8 ps to 203.0 ps at the fast corner and
 282.1 ps to 344.8 ps at the slow one (``unit_figures.txt`` of ``make
 build/pnr/tro_esc_queue.result``). The model takes it that the block's clock
 tree reaches two neighbouring units within the spread of one unit's own tree
 at each corner, which the top level has to keep and which no run here checks.
 
-Paths from an input straight to an output no longer have a minimum delay of
-their own. The 113.8 ps (5% of the period and the hold uncertainty) stood in
-for a hold check that charged them the spread of both corners together. With
-a port clock for each corner their hold check asks for that corner's spread
-of the tree and the hold uncertainty, which is the skew the two neighbours'
-registers can have, so the port clock checks them again like every other port
-path.
+Paths from an input straight to an output have no minimum delay of their
+own. With a port clock for each corner their hold check asks for that
+corner's spread of the tree and the hold uncertainty, which is the skew the
+two neighbours' registers can have, so the port clock checks them like every
+other port path.
 
 .. list-table::
    :header-rows: 1
@@ -250,9 +233,11 @@ path.
 The two budgets do not add up to one period. A unit's path from a register
 to an output may take 70% of the period, and its neighbour's path from that
 input to a register 70% as well, so a joined path of up to 1.4 periods passes
-both layouts. Layout thus times each unit against its budget but not the paths
-between units, which only the whole block's synthesis times, flat and before
-layout (see the README's known issues).
+both layouts. For example, a joined path of 1,000 ps on each side of a port
+passes both with 273 ps of slack in each, against a period of 1,876 ps.
+Layout thus times each unit against its budget but not the paths between
+units, which only the whole block's synthesis times, flat and before layout
+(see the README's known issues).
 
 A unit whose ports meet registers in its parent, with no logic in between,
 may give all four port delays in ps instead (``PNR_PORT_DELAYS_`` in
@@ -290,17 +275,321 @@ register. Placement buffers it like any wide net, and ``pnr/time_reset.tcl``
 then takes the false path back in both modes, so the reset is timed at both
 corners, with its port delays, from the clock tree to the final report.
 
+Units and sizes
+---------------
+
+Every unit of ``syn/synth.mk`` under 40,000 cells at full size is laid out
+whole. A larger unit is laid out at the layout sizes of the parameter table in
+the interface specification where its RTL takes them as parameters. The cell
+counts below are those of synthesis at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Unit
+     - Size
+     - Note
+   * - Common cells (``tro_ram_sp``, ``tro_ram_sp_tile``, ``tro_ram_1r1w``,
+       ``tro_clock_gate``, ``tro_fifo``, ``tro_rr_arbiter``, the three CRC-32
+       cells, ``tro_flit_check``)
+     - whole, default parameters
+     -
+   * - Soft hold RAM (``ram_sp_hold``), deskew RAM (``ram_1r1w_deskew``)
+     - whole, at the shapes of ``syn/synth.mk``
+     - 8 macros each
+   * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
+     - whole
+     - 20,515, 10,497 and 34,040 cells
+   * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
+       ``tro_soft_rx``
+     - whole
+     - 6,805 to 32,258 cells
+   * - ``tro_csr``
+     - ``PATHS=2 BUNDLES=1``
+     - 41,349 cells at full size
+   * - ``tro_switch_sched``
+     - ``PATHS=2 BUNDLES=1 SLOTS=64``
+     - 78,396 cells at full size
+   * - ``tro_flit_store``
+     - ``PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32``
+     - 220,463 cells at full size
+   * - ``tro_hard_decoder``
+     - by its submodules, and whole
+     - 102,818 cells and 16 macros
+   * - ``tro_link_rx``
+     - by its submodules, and whole
+     - 40,510 cells
+   * - ``tro_link_tx``
+     - by its submodules, and whole
+     - 62,095 cells
+   * - ``tro_soft_decoder``
+     - by its submodules, the SISO unit by its stages
+     - 366,698 cells
+   * - ``tro_top``
+     - not laid out
+     - At the layout sizes it still holds two hard decoders and a soft
+       decoder, so it is covered unit by unit
+
+The hard decoder, link receive, link transmit and the soft decoder fix their
+sizes by the 64x64 code block and the 400-byte frame, which no parameter
+scales. Each is laid out by its submodules instead, every one a unit of
+``pnr/units.mk`` with the parameters of its instance, the same config and the
+same constraints. A submodule's ports get the unit port budget like any
+unit's, although in its parent some of them are driven by registers and some
+by logic. The CRC term of the fixed fields, which sits alone between
+registers, takes the delays of those registers instead. A submodule that holds
+more than 40,000 cells itself is laid out at a reduced size where it has a size
+parameter, or by its own submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 14 36
+
+   * - Parent
+     - Layout unit (module)
+     - Cells
+     - Size and note
+   * - Hard decoder
+     - ``tro_hd_row_stage``
+     - 15,403
+     - whole
+   * -
+     - ``tro_hd_engine``
+     - 26,158
+     - whole
+   * -
+     - ``hd_frame_out_2`` (``tro_hd_frame_out``)
+     - 43,319
+     - ``SLOTS=2`` (the decoder has 3), its size parameter
+   * -
+     - ``tro_hd_escalation``
+     - 14,838
+     - whole, 16 macros of the soft hold RAM's shape
+   * - Link receive
+     - ``tro_lrx_window``
+     - 3,483
+     - whole
+   * -
+     - ``ram_1r1w_link`` (``tro_ram_1r1w``)
+     - 12,868
+     - ``WIDTH=512 DEPTH=6 ADDR_W=3``, the two payload buffers
+   * -
+     - ``tro_flit_check``
+     - 3,698
+     - the common cell
+   * - Link transmit
+     - ``tro_ltx_buffer``
+     - 9,546
+     - whole, three in the parent
+   * -
+     - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
+     - 2,890 and 27,218
+     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``, the latter
+       with the port delays of its registers
+   * -
+     - ``crc32_state_trailer`` (``tro_crc32_state``)
+     - 168
+     - ``DATA_W=32``
+   * - Soft decoder
+     - ``tro_sd_cross_check``
+     - 6,496
+     - whole
+   * -
+     - ``tro_sd_array``
+     - 155,834
+     - not laid out, see below
+   * -
+     - ``tro_sd_siso`` (four in the parent)
+     - 52,896
+     - by its stages: ``tro_sd_soft_in`` (5,111, two in the unit),
+       ``tro_sd_least_reliable`` (7,291), ``tro_sd_candidates`` (12,179),
+       ``tro_sd_choose`` (11,837) and ``tro_sd_extrinsic`` (9,564)
+
+The soft decoder's array holds the channel values, extrinsic values and
+decisions of one 64x64 block in flops and turns them by a row or a column
+group every cycle. It has no submodule and no parameter that changes its size,
+which the code block fixes, so it is not laid out.
+
+The logic of each parent outside its submodules (its glue) is not laid out
+apart from them, because the flow takes a unit flat from its RTL. A glue level
+alone would need its submodules as placed blocks with abstracts and timing
+models, which this flow does not build. By the difference between the unit and
+its submodules in synthesis, the glue holds some 3,100 cells of the hard
+decoder, 7,600 of link receive and 1,800 of a SISO unit. In the soft decoder
+the submodules alone come to more cells than the unit, because synthesis
+merges the decoder logic across their borders. Link receive (40,510 cells), link transmit
+(62,095) and the hard decoder (102,818) are therefore also laid out whole,
+which covers their glue. The hard decoder holds the escalation's 16 macros and
+takes the escalation's settings, at 16% utilization, where two columns hold
+the macros as in the escalation's own core. The soft decoder (366,698) is not
+laid out whole.
+
 Results
 -------
 
-The table gives this round's run of each unit, each by ``make
-build/pnr/UNIT.result`` with ``PNR_CORES=2``, two layouts at a time on a
-shared machine, on the constraints and config above. The cells after layout
-include the hold buffers in brackets and the buffers that the flow puts on
-every port. Slack is the worst of each check, in ps, on the extracted wires.
-The area is that of the cells and macros (fill and taps aside), and the
-utilization its share of the core. The rows of earlier rounds, under one port
-clock for both corners, are replaced by these.
+Synthesis by unit
+~~~~~~~~~~~~~~~~~
+
+``make synth`` builds each unit of ``syn/synth.mk`` alone at full size, with
+the unit constraints, at 533 MHz. Setup slack is judged by synthesis's layout
+estimate at the slow corner, with the timing report's own slack beside it,
+and both must be positive. We aim for 25 ps in both as margin for the whole
+block, which comes out slower than its units. Synthesis aims at the clock
+period and stops adding speed once the estimate meets it. Each row below is
+from ``make build/synth/UNIT.result`` of the unit alone. The rows were not
+all run on one tree. A unit whose RTL changed last was run on the tree that
+carried that change, and the others come from an earlier run. The common
+cells and the two RAM shapes are not listed here, and their cell counts after
+synthesis are in the layout table below. The whole block's full-size run is
+given in the README (Timing at 533 MHz).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 12 8 12 13 13
+
+   * - Unit
+     - Part
+     - Cells
+     - Macros
+     - Area (um2)
+     - Setup slack, estimate (ps)
+     - Setup slack, timing report (ps)
+   * - ``tro_rx_adapter``
+     - Receive adapter
+     - 20,515
+     - 32
+     - 11,971
+     - 93
+     - 235
+   * - ``tro_hard_decoder``
+     - Hard decoder
+     - 102,818
+     - 16
+     - 38,804
+     - 24
+     - 156
+   * - ``tro_pc_encoder``
+     - Product-code encoder
+     - 10,497
+     - 0
+     - 1,477
+     - 2
+     - 411
+   * - ``tro_link_rx``
+     - Link receive
+     - 40,565
+     - 0
+     - 6,010
+     - 29
+     - 90
+   * - ``tro_link_tx``
+     - Link transmit
+     - 61,911
+     - 0
+     - 8,936
+     - 3
+     - 141.0
+   * - ``tro_replay_buffer``
+     - Replay buffer
+     - 34,249
+     - 2
+     - 9,919
+     - 69
+     - 110.0
+   * - ``tro_esc_queue``
+     - Escalation queue
+     - 22,367
+     - 8
+     - 15,312
+     - 29
+     - 38.9
+   * - ``tro_soft_decoder``
+     - Soft decoder, one of two
+     - 366,698
+     - 0
+     - 52,413
+     - 7
+     - 145
+   * - ``tro_soft_rx``
+     - Soft flit check
+     - 32,258
+     - 0
+     - 4,923
+     - 64
+     - 183
+   * - ``tro_flit_store``
+     - Flit store
+     - 219,906
+     - 24
+     - 96,341
+     - 4
+     - 100.6
+   * - ``tro_switch_sched``
+     - Switch scheduler
+     - 79,029
+     - 0
+     - 10,519
+     - 49
+     - 147.4
+   * - ``tro_multipath_sched``
+     - Multipath scheduler
+     - 6,805
+     - 0
+     - 859
+     - 6
+     - 55.6
+   * - ``tro_path_manager``
+     - Path manager
+     - 27,266
+     - 0
+     - 3,296
+     - 18
+     - 19.9
+   * - ``tro_csr``
+     - Register block
+     - 41,349
+     - 0
+     - 5,015
+     - 100
+     - 181
+
+The whole block's macros are the deskew buffers (eight 128x64 register files
+for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256
+RAMs a path, 128), the flit store (24 of 256x256), the replay data (two
+256x256 a path, 16) and the escalation queue (eight 64x256).
+
+The worst paths of four of these units are as follows.
+
+- Link transmit's worst path in the estimate runs from a store word into a
+  payload buffer's CRC.
+- The soft flit check's worst path in the timing report runs from an input
+  straight to ``m_commit_keep``.
+- The path manager's worst paths run from the received link-state words
+  (``ls_word``) into the partner view and the newest counter. Its nearest
+  paths start at ports that the unit constraints let arrive at 30% of the
+  period (the received link-state words, the configuration and the health
+  events).
+- The multipath scheduler's latest paths by the estimate run from an input
+  straight to an output (``m_desc_ready`` or ``s_replay_req`` to ``m_desc``)
+  and from the path map into the registered replay targets. Built with
+  synthesis aiming at 97% of the period, a trial outside the flow, the same
+  RTL had 65 ps in the estimate and 88.7 ps in the timing report for 0.9%
+  more area. The flow's aim was left alone, because it applies to every
+  unit.
+
+Layout by unit
+~~~~~~~~~~~~~~
+
+Each row is from ``make build/pnr/UNIT.result`` with ``PNR_CORES=2`` (the
+hard decoder whole with 3), on a shared machine, on the RTL as committed and
+the constraints and config above. ``make pnr`` runs the same for every one of
+the 41 units of ``pnr/units.mk`` and lists each with its result in
+``build/pnr/table.tsv``, but the whole ``make pnr`` has not been run in one
+go. The cells after layout include the hold buffers in brackets and the
+buffers that the flow puts on every port. Slack is the worst of each check,
+in ps, on the extracted wires. The area is that of the cells and macros
+(fill and taps aside), and the utilization its share of the core.
 
 .. list-table::
    :header-rows: 1
@@ -727,18 +1016,18 @@ clock for both corners, are replaced by these.
      - equivalent
      - pass
 
+Not laid out are the soft decoder whole (366,698 cells) with its array
+(155,834 cells of flops holding one code block, with no submodule and no size
+parameter), the SISO unit whole, and the top, which is covered unit by unit.
+The top and the path slice lie outside every layout unit.
 
-The escalation queue is the unit that the port clock for each corner was
-first tried on. Under one port clock it had 77,260 cells, most of them hold
-buffers, and needed the second hold repair. With a port clock for each corner
-it now has 22,367 cells after synthesis and 45,915 after layout, of which
-1,764 are hold buffers and most of the rest the buffers on its 18,596 port
-bits. The deskew RAM went from 9,441 cells to 5,008.
+The escalation queue has 45,915 cells after layout, of which 1,764 are hold
+buffers and most of the rest the buffers on its 18,596 port bits.
 
-The soft hold RAM passes with the second repair on the global routes and
-hold aimed 40 ps past zero, with 7,162 hold buffers. Hold aimed 10 ps past
-zero, it missed by 13.4 ps with the flow's repair alone (3,496 hold buffers)
-and by 14.2 ps with the second repair (4,129).
+The soft hold RAM passes with the second hold repair on the global routes and
+hold aimed 40 ps past zero, with 7,162 hold buffers. With hold aimed 10 ps
+past zero, it missed by 13.4 ps with the flow's repair alone (3,496 hold
+buffers) and by 14.2 ps with the second repair (4,129).
 
 The receive adapter's paths from a register to an output meet hold on the
 estimated wires of repair and lose slack on the extracted wires of the final
@@ -746,17 +1035,16 @@ report, where the clock tree's spread, and with it the span of the port
 clock, comes out otherwise. With hold repair aimed 10 ps past zero it ended
 2.1 ps short (38,370 cells, 8,755 hold buffers), with 25 ps 0.2 ps short
 (43,979 cells, 14,369 hold buffers), and with 40 ps it passes with 0.6 ps
-(48,422 cells, 18,811 hold buffers, against 65,712 cells under one port
-clock). A hold repair on the routed wires would need fewer buffers, and the
-flow has none.
+(48,422 cells, 18,811 hold buffers). A hold repair on the routed wires would
+need fewer buffers, and the flow has none.
 
-The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) missed
-setup by 163.2 ps at the slow corner under the unit port budget (34,181 cells
-after synthesis, 41,291 after layout). Its 3,168-input XOR cone runs from input
-ports to output ports, which that budget gives 40% of the period, while in link
-transmit it runs from registers to a register in a whole cycle. With the port
-delays of a register at each end (see the constraints) it passes with 214.2
-ps, and synthesis, with the time to spare, builds it in 27,218 cells.
+The CRC-32 term of link transmit's fixed fields (``crc32_data_fixed``) is a
+3,168-input XOR cone. Its ports go straight to registers in link transmit, so
+there it runs from registers to a register in a whole cycle, while the unit
+port budget gives a path from an input port to an output port only 40% of
+the period. Under that budget it missed setup by 163.2 ps at the slow corner.
+With the port delays of a register at each end (see Constraints and port
+budget) it passes with 214.2 ps.
 
 The payload RAM of link receive is proved with the RTL's x taken as any value,
 because at six words its RTL reads words 6 and 7 of the 3-bit address as x,
@@ -764,18 +1052,18 @@ which link receive never asks for. With the x to be matched whatever it holds,
 the proof ended undecided.
 
 Link receive is also laid out whole, to cover its own logic outside the
-submodules. Its first run routed clean and met timing, but its proofs from
-power-up and from the reset ended undecided after 1,200 s each, because it
-holds the two payload RAMs that read x past their depth. Proved with that x
-taken as any value, as the RAM alone is, the second run passes.
+submodules. It holds the two payload RAMs that read x past their depth. With
+that x to be matched, its proofs from power-up and from the reset ended
+undecided after 1,200 s each on a routed netlist that met timing. Proved with
+the x taken as any value, as the RAM alone is, it passes.
 
 Link transmit is laid out whole the same way. It picks its three frame buffers
 with 2-bit pointers, so its RTL reads the occupancy, PSN, fields, payload, word
 count and CRC of a fourth buffer as x. The pointers start at zero and wrap
 after the third buffer, so by our reading of the RTL they never get there, but
-no assertion checks it. Its proof takes that x as any value from the first run,
-which passes in 8.5 minutes with 1,838 hold buffers. On the same routed netlist
-we also ran the proofs that have to match the x, and both ended undecided after
+no assertion checks it. Its proof takes that x as any value, and the run
+passes in 8.5 minutes with 1,838 hold buffers. On the same routed netlist we
+also ran the proofs that have to match the x, and both ended undecided after
 1,200 s, from power-up with 219 registers of the RTL left without a partner and
 from the reset.
 
@@ -791,10 +1079,7 @@ in 35 minutes with ``PNR_CORES=3`` and its proof held from any power-up
 state. Of its 157,147 cells after layout, 35,070 are hold buffers, most of
 them on the hold data from its ports to the macros. Global routing ended with
 6,955 tracks over the adjusted capacity, most of them on M6 near the macro
-columns, and detailed routing cleared every violation. A first run with the
-same settings was ended in detailed routing, with 555 violations left and
-falling, when the machine ran out of memory and the kernel stopped the
-router. This row is from the second run.
+columns, and detailed routing cleared every violation.
 
 The soft flit check and the switch scheduler at its reduced size read arrays
 past their ends. The soft flit check's two payload buffers are six-word RAMs
@@ -814,156 +1099,131 @@ x whatever it holds, and both ended undecided with no relation found between
 the registers: the switch scheduler after about 8.5 minutes with 22 registers
 of the RTL left without a partner, and the soft flit check after about 9
 minutes with 1,024 register inputs apart, as many as the read data bits of its
-two buffers. Last round both units had ended undecided in the same way, from
-power-up and from the reset.
+two buffers.
 
-Units and sizes
----------------
+Equivalence
+~~~~~~~~~~~
 
-Every unit of ``syn/synth.mk`` under 40,000 cells at full size is laid out
-whole. A larger unit is laid out at the layout sizes of the parameter table in
-the interface specification where its RTL takes them as parameters. The cell
-counts below are those of synthesis at full size.
+``make eq`` synthesizes each unit of ``syn/synth.mk`` again and proves the
+netlist equal to its RTL, with the macros compared at their pins. It was run
+unit by unit with ``make build/eq/UNIT.result``, each unit on RTL that is the
+same as its committed RTL. Every unit but the whole block is proved
+equivalent.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 48
+   :widths: 34 14 36 16
 
    * - Unit
-     - Size
+     - Cells
      - Note
-   * - Common cells (``tro_ram_sp``, ``tro_ram_sp_tile``, ``tro_ram_1r1w``,
-       ``tro_clock_gate``, ``tro_fifo``, ``tro_rr_arbiter``, the three CRC-32
-       cells, ``tro_flit_check``)
-     - whole, default parameters
+     - Result
+   * - ``tro_clock_gate``
+     - 3
+     - glitch rule off
+     - equivalent
+   * - ``tro_soft_rx``, ``tro_link_rx``, ``tro_link_tx``
      -
-   * - Soft hold RAM (``ram_sp_hold``), deskew RAM (``ram_1r1w_deskew``)
-     - whole, at the shapes of ``syn/synth.mk``
-     - 8 macros each
-   * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
-     - whole
-     - 20,515, 10,497 and 34,040 cells
-   * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
-       ``tro_soft_rx``
-     - whole
-     - 6,805 to 32,258 cells
-   * - ``tro_csr``
-     - ``PATHS=2 BUNDLES=1``
-     - 41,349 cells at full size
-   * - ``tro_switch_sched``
-     - ``PATHS=2 BUNDLES=1 SLOTS=64``
-     - 78,396 cells at full size
+     - reads past an array's end, proved with the RTL's x there taken as
+       any value, as in layout
+     - equivalent
    * - ``tro_flit_store``
-     - ``PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32``
-     - 220,463 cells at full size
-   * - ``tro_hard_decoder``
-     - by its submodules, and whole
-     - 102,818 cells and 16 macros
-   * - ``tro_link_rx``
-     - by its submodules, and whole
-     - 40,510 cells
-   * - ``tro_link_tx``
-     - by its submodules, and whole
-     - 62,095 cells
+     - 219,906
+     - 75 s of proof
+     - equivalent
    * - ``tro_soft_decoder``
-     - by its submodules, the SISO unit by its stages
-     - 366,698 cells
+     - 375,541
+     - the largest, 243 s of proof and 8.5 GB
+     - equivalent
+   * - The other 20 units of ``syn/synth.mk``
+     -
+     -
+     - equivalent
    * - ``tro_top``
-     - not laid out
-     - At the layout sizes it still holds two hard decoders and a soft
-       decoder, so it is covered unit by unit
+     - 3,367,560
+     - see below
+     - not run
 
-The hard decoder, link receive, link transmit and the soft decoder fix their
-sizes by the 64x64 code block and the 400-byte frame, which no parameter
-scales. Each is laid out by its submodules instead, every one a unit of
-``pnr/units.mk`` with the parameters of its instance, the same config and the
-same constraints. A submodule's ports get the unit port budget like any
-unit's, although in its parent some of them are driven by registers and some
-by logic. The CRC term of the fixed fields, which sits alone between
-registers, takes the delays of those registers instead. A submodule that holds
-more than 40,000 cells itself is laid out at a reduced size where it has a size
-parameter, or by its own submodules.
+The whole block was not run, because the proof's memory grew from 2.7 GB at
+103,000 cells to 8.5 GB at 376,000, which points far past the 23 GB of the
+machine at 3.4 million cells. The block's equivalence is therefore covered
+only unit by unit, and the top's own logic outside its units is not proved.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make gls`` runs benches on synthesized netlists from unknown register and
+RAM values, and checks that every control output is known once reset has
+ended and every field while its valid is high (test plan, Gate-level tests).
+The whole block's control outputs are ``m_tx_valid``, ``phy_pwr_req``,
+``s_apb_pready``, ``s_apb_pslverr`` and ``irq``. Each row was run with its own
+``make build/gls/BENCH/SEED.result``, not as one ``make gls``. The top row is
+on the netlist that ``make synth`` (unit ``tro_top``) built of the RTL as
+committed, given as ``GLS_NETLIST_tro_top``. The datapath rows were run on
+netlists of encoder, receive adapter and hard decoder RTL that is the same as
+the committed RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 26 14 36
+   :widths: 14 18 40 9 10 9
 
-   * - Parent
-     - Layout unit (module)
-     - Cells
-     - Size and note
-   * - Hard decoder
-     - ``tro_hd_row_stage``
-     - 15,403
-     - whole
-   * -
-     - ``tro_hd_engine``
-     - 26,158
-     - whole
-   * -
-     - ``hd_frame_out_2`` (``tro_hd_frame_out``)
-     - 43,319
-     - ``SLOTS=2`` (the decoder has 3), its size parameter
-   * -
-     - ``tro_hd_escalation``
-     - 14,838
-     - whole, 16 macros of the soft hold RAM's shape
-   * - Link receive
-     - ``tro_lrx_window``
-     - 3,483
-     - whole
-   * -
-     - ``ram_1r1w_link`` (``tro_ram_1r1w``)
-     - 12,868
-     - ``WIDTH=512 DEPTH=6 ADDR_W=3``, the two payload buffers
-   * -
-     - ``tro_flit_check``
-     - 3,698
-     - the common cell
-   * - Link transmit
-     - ``tro_ltx_buffer``
-     - 9,546
-     - whole, three in the parent
-   * -
-     - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
-     - 2,890 and 27,218
-     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``, the latter
-       with the port delays of its registers
-   * -
-     - ``crc32_state_trailer`` (``tro_crc32_state``)
-     - 168
-     - ``DATA_W=32``
-   * - Soft decoder
-     - ``tro_sd_cross_check``
-     - 6,496
-     - whole
-   * -
-     - ``tro_sd_array``
-     - 155,834
-     - not laid out, see below
-   * -
-     - ``tro_sd_siso`` (four in the parent)
-     - 52,896
-     - by its stages: ``tro_sd_soft_in`` (5,111, two in the unit),
-       ``tro_sd_least_reliable`` (7,291), ``tro_sd_candidates`` (12,179),
-       ``tro_sd_choose`` (11,837) and ``tro_sd_extrinsic`` (9,564)
-
-The soft decoder's array holds the channel values, extrinsic values and
-decisions of one 64x64 block in flops and turns them by a row or a column
-group every cycle. It has no submodule and no parameter that changes its size,
-which the code block fixes, so it is not laid out.
-
-The logic of each parent outside its submodules (its glue) is not laid out
-apart from them, because the flow takes a unit flat from its RTL. A glue level
-alone would need its submodules as placed blocks with abstracts and timing
-models, which this flow does not build. By the difference between the unit and
-its submodules in synthesis, the glue holds some 3,100 cells of the hard
-decoder, 7,600 of link receive and 1,800 of a SISO unit. In the soft decoder
-the submodules alone come to more cells than the unit, because synthesis
-merges the decoder logic across their borders, and so did link transmit's
-under the unit port budget. Link receive (40,510 cells), link transmit
-(62,095) and the hard decoder (102,818) are therefore also laid out whole,
-which covers their glue. The hard decoder holds the escalation's 16 macros and
-takes the escalation's settings, at 16% utilization, where two columns hold
-the macros as in the escalation's own core. The soft decoder (366,698) is not
-laid out whole.
+   * - Bench, seed
+     - Netlists
+     - Result
+     - Build
+     - Simulation
+     - Memory
+   * - ``hard_decoder`` 1
+     - receive adapter, hard decoder
+     - pass: 38,988 bench checks, 18,454 cycles after reset with no unknown
+       control output, 3,096 adapter beats and 17,086 decoder transfers with
+       known fields
+     - about 1 s
+     - 11 s in all
+     - 363 MB
+   * - ``hard_decoder`` 2
+     - receive adapter, hard decoder
+     - pass: 38,876 bench checks, 18,547 cycles after reset with no unknown
+       control output, 3,096 adapter beats and 16,999 decoder transfers with
+       known fields
+     -
+     - 16 s
+     - 326 MB
+   * - ``hard_decoder`` 3
+     - receive adapter, hard decoder
+     - pass: 38,533 bench checks, 18,368 cycles, 3,096 adapter beats and
+       16,864 decoder transfers with known fields
+     -
+     - 30 s
+     - 326 MB
+   * - ``datapath_loop`` 1
+     - encoder, receive adapter, hard decoder
+     - pass: 395,145 bench checks, 89,350 cycles after reset with no unknown
+       control output, 85,948 encoder, 46,146 adapter and 56,840 decoder
+       transfers with known fields
+     - about 2 s
+     - 32 s in all
+     - 494 MB
+   * - ``datapath_loop`` 2
+     - encoder, receive adapter, hard decoder
+     - pass: 395,472 bench checks, 89,426 cycles, 86,073 encoder, 46,160
+       adapter and 56,889 decoder transfers with known fields
+     -
+     - 47 s
+     - 454 MB
+   * - ``datapath_loop`` 3
+     - encoder, receive adapter, hard decoder
+     - pass: 394,794 bench checks, 89,280 cycles, 85,882 encoder, 46,134
+       adapter and 57,059 decoder transfers with known fields
+     -
+     - 57 s
+     - 473 MB
+   * - ``top_link`` 1
+     - whole block, 3,367,560 cells and 432 macros
+     - pass: 1,048 bench checks, every link up and the traffic delivered and
+       checked by the scoreboard, 6,275 cycles after reset with no unknown
+       control output, 11,717 transfers (``m_tx_valid`` beats and APB reads)
+       with known fields
+     -
+     - 96 s
+     - not measured

@@ -355,9 +355,7 @@ and checks memory traffic. An APB bus-functional model programs the block.
 Closure tests
 ~~~~~~~~~~~~~
 
-These tests follow the specification's latest additions. Each is a seed of
-the top-level bench, and each checks something that today's RTL can fail.
-A monitor bound to the soft flit check records every slot grant and commit
+Each closure test is a seed of the top-level bench. A monitor bound to the soft flit check records every slot grant and commit
 with the bundle state, and flags any soft-decoded flit kept although its
 bundle stopped running between its grant and its commit. The line model can
 be muted, so that a path keeps its markers (and lock) but carries only zero
@@ -633,15 +631,13 @@ before any request could have been accepted, or with the epoch of the
 exchange before the park. A control flit that names another bundle or
 position than the path it arrives on is skipped, because the mismatch tests
 wire such paths on purpose. Either check fails the run as a protocol error
-of the partner. The credit check found that the block's first
-``INIT_ACK`` after the partner's initialization could carry its old counts
-(seed 81, design review LF-14). The top checker now asserts on every seed
-that a path's control content shows ``INIT_ACK`` only from the cycle after
-the store has zeroed the credits of the bundle's last initialization, and
-never in the cycle of a ``bundle_flush`` or ``bundle_init`` of the bundle.
-With the old timing applied to a copy of the RTL, seed 81 fails that
-assertion at each of its six initializations, with 205 and 263 credits at
-the one the partner model reports.
+of the partner. The top checker asserts on every seed that a path's control
+content shows ``INIT_ACK`` only from the cycle after the store has zeroed the
+credits of the bundle's last initialization, and never in the cycle of a
+``bundle_flush`` or ``bundle_init`` of the bundle (design review, LF-14).
+With ``INIT_ACK`` sent before the credit zeroing, applied to a copy of the
+RTL, seed 81 fails that assertion at each of its six initializations, with
+205 and 263 credits at the one the partner model reports.
 
 .. list-table::
    :header-rows: 1
@@ -1223,11 +1219,11 @@ the writer's last grant G is due in G + 9, and any other request nine cycles
 after it is raised. The harness counts the cycles left to each writer's
 deadline from the ports.
 
-Only the slot range closes as an unbounded proof (the prove task, PDR). The
-other properties of the store did not close in 15 minutes of PDR when the
-inputs were still tied low, and were not tried again, and the deadline at
-nine writers did not close in 20 minutes, so they stand as bounded proofs
-from reset. ``make formal`` runs the prove task, the bounded task (every
+Only the slot range closes as an unbounded proof (the prove task, PDR). PDR
+did not close the other properties of the store in 15 minutes with the
+initialization and timeout inputs tied low, and has not been run on them with
+the inputs free. It did not close the deadline at nine writers in 20 minutes.
+These properties therefore stand as bounded proofs from reset. ``make formal`` runs the prove task, the bounded task (every
 other property to depth 14), the write task (the arbiter at nine writers to
 depth 14), the write cover task, which reaches a grant on the deadline cycle
 and all nine writers waiting at once, and the cover task to depth 20, which
@@ -1237,10 +1233,10 @@ takes a standing offer off the port, a timeout followed by its
 initialization with an offer standing, and a release after an
 initialization. ``make formal-deep`` runs the deep task, every property but
 the slot range to depth 15, in about 22 minutes on a loaded machine (10
-minutes of processor time). Depth 14 is the first at which
-the round robin that the store used before fails the deadline, at three
-writers in the store (step 13) and at nine in the arbiter alone (step 13),
-as runs of both tasks on that arbiter showed. On a machine with a load
+minutes of processor time). Depth 14 is the first at which a round-robin
+write arbiter fails the deadline, at step 13 both at three writers in the
+store and at nine in the arbiter alone, as runs of both tasks on such an
+arbiter showed. On a machine with a load
 average of about 24 on eight cores, the bounded task took 11 minutes (3.6
 minutes of processor time), the write task 8 (2.8), the cover task 3, and
 the prove and write cover tasks under one each.
@@ -1322,10 +1318,10 @@ unrouted flits and every writer included (``a_wr_deadline``,
 ``a_release_fresh`` and ``a_handshake_live`` among them), and the flit
 store bench and the top bench run them. There the progress bound is four
 cycles per bundle and VC, and a wait is not counted while ready stays low
-for longer or an initialization or timeout holds the release. The bench's
-directed deadline case (writer 0 asking again in G + 7 with the eight other
-writers asking for the first time) failed with the round robin that the
-store used before, which granted writer 0 in G + 16.
+for longer or an initialization or timeout holds the release. In the bench's
+directed deadline case, writer 0 asks again in G + 7 while the eight other
+writers ask for the first time. A round-robin write arbiter fails it,
+granting writer 0 in G + 16.
 
 Replay buffer proof
 ~~~~~~~~~~~~~~~~~~~
@@ -1357,8 +1353,8 @@ which the offer proof below bounds without a depth.
 The cover task reaches a reuse after an ACK, free reports before and after
 reuse, replays on this path and elsewhere, marks by NAK, event, timeout,
 path down and standby, all four entries in use and a flush of live entries.
-Its cover of a mark lag of 3 cycles (``c_mark_lag``) was added later and the
-cover task has not been run since. A bounded run with the lag bound lowered
+The cover task with its cover of a mark lag of 3 cycles (``c_mark_lag``)
+has not been run. A bounded run with the lag bound lowered
 to 2 fails at step 7, so the lag of 3 is reached within the bounded depth.
 
 .. list-table::
@@ -1534,9 +1530,8 @@ Known issues
 Failing seeds are listed in ``dv/known_failures`` with their reasons and stay
 in the suite.
 
-The flit store bench's directed cases of an initialization or timeout input
-around the start of a release failed on every seed until the store took a
-waiting release off its port for the hold (Unit interfaces, Flit store). Its
-check that no release is on offer in an input cycle is still in the bench,
-but since that change it cannot be reached, so the two bins of ``offer_cg``
-are listed in ``dv/coverage_gaps``.
+The flit store bench checks that no release is on offer in the cycle of an
+initialization or timeout input. The store takes a waiting release off its
+port from that cycle for the hold (Unit interfaces, Flit store), so the case
+cannot be reached, and the two bins of ``offer_cg`` are listed in
+``dv/coverage_gaps``.
