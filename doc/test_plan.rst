@@ -117,9 +117,7 @@ planned, and its status changes as the tests land.
        for by either end with slow PHY power, the new status registers
        under traffic, replay path choice by health, the credit loop of
        four-path bundles at full load, and a partner that restarts twice
-       while the block waits for its ``RESTART`` clear. Seeds whose
-       feature is not built yet fail and are listed in
-       ``dv/known_failures``.
+       while the block waits for its ``RESTART`` clear.
    * - Credit bound, parked records, repeated losses, escalation ends,
        idle credits, the flush's PSNs and soft bursts at the top
        (``top_link`` seeds 110 to 117)
@@ -1129,7 +1127,9 @@ two replay buffer agents, for example) are summed.
    * - ``offer_cg`` (``flit_store``)
      - A release on offer in the input cycle, for the bundle under the
        input or for another (2)
-     - none
+     - ``to_own_output`` and ``to_other_output``. The store takes a waiting
+       release off its port from the input cycle until the table's pulse,
+       so neither can be hit.
    * - ``window_step_cg`` (``flit_store``)
      - Commit at the window's far end, or one past it, in the cycle after
        the head's release (2)
@@ -1179,11 +1179,10 @@ two replay buffer agents, for example) are summed.
    * - ``mixed_cg`` (``top_link`` seeds 100 and up)
      - Event (6), noise level (4), kind of path down (4), uniform or bursty
        traffic (2), event crossed with traffic kind (12)
-     - Not yet read from coverage data, because the top bench has not run
-       in Verilator with these seeds. Each seed hits every event bin. The
-       noise level follows the seed (seed minus 100, modulo 4), so seeds 100
-       to 107 take each level twice. One seed draws one kind of path down,
-       so those bins and the cross need several seeds.
+     - none. Each seed hits every event bin. The noise level follows the
+       seed (seed minus 100, modulo 4), so seeds 100 to 107 take each level
+       twice. One seed draws one kind of path down, so those bins and the
+       cross need several seeds.
 
 Flit store proof
 ~~~~~~~~~~~~~~~~
