@@ -46,14 +46,17 @@ module tro_esc_queue_chk #(
     int next_beat;
     bit complete;
     longint seq;
+    longint serial;
   } block_t;
 
-  // Granted blocks still held by the queue, in grant order
+  // Granted blocks still held by the queue, in grant order. A load names its
+  // block by serial number, because an abort can delete an older block while
+  // the load runs and shift every index behind it.
   block_t blocks[$];
-  int copy_index[PATHS];
   longint cycle;
+  longint next_serial;
   logic [DECODERS-1:0] load_accept;
-  int load_block;
+  longint load_serial;
   int expected_load_beat;
   longint entry_seq[ENTRIES];
   logic [PATHS-1:0] ready_before;
@@ -82,13 +85,21 @@ module tro_esc_queue_chk #(
     return -1;
   endfunction
 
+  function automatic int find_serial(longint serial);
+    for (int k = 0; k < blocks.size(); k++) begin
+      if (blocks[k].serial == serial) return k;
+    end
+    return -1;
+  endfunction
+
   // Reference of the granted blocks. Each cycle first checks the signals
   // against the blocks held after the previous cycle, then applies the cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       blocks.delete();
       cycle = 0;
-      load_block = -1;
+      next_serial = 0;
+      load_serial = -1;
       expected_load_beat = 0;
       ready_before = '0;
     end else begin
@@ -177,13 +188,19 @@ module tro_esc_queue_chk #(
       // Loads
       for (int dec = 0; dec < DECODERS; dec++) begin
         if (load_accept[dec]) begin
+          int load_block;
           if (m_load_beat == 0) begin
             load_block = find_loaded(m_load_tag);
             a_load_known :
             assert (load_block >= 0)
             else $error("tro_esc_queue: load of tag %h that no complete copy holds", m_load_tag);
+            load_serial = (load_block >= 0) ? blocks[load_block].serial : -1;
             expected_load_beat = 0;
           end
+          load_block = find_serial(load_serial);
+          a_load_kept :
+          assert (load_serial < 0 || load_block >= 0)
+          else $error("tro_esc_queue: load beat %0d of a block no longer held", m_load_beat);
           a_load_order :
           assert (int'(m_load_beat) == expected_load_beat)
           else
@@ -196,7 +213,7 @@ module tro_esc_queue_chk #(
           expected_load_beat++;
           if (m_load_beat == LAST_BEAT && load_block >= 0) begin
             blocks.delete(load_block);
-            load_block = -1;
+            load_serial = -1;
           end
         end
       end
@@ -210,6 +227,8 @@ module tro_esc_queue_chk #(
           fresh.next_beat = 0;
           fresh.complete = 1'b0;
           fresh.seq = cycle;
+          fresh.serial = next_serial;
+          next_serial++;
           blocks.push_back(fresh);
         end
       end
