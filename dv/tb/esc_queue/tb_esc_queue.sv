@@ -30,6 +30,7 @@ module tb_esc_queue;
   localparam int SureLineRate = 1;
 
   localparam int RandomCases = 250;
+  localparam int TurnSpacing = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -149,23 +150,67 @@ module tb_esc_queue;
   int last_word[Paths];
   int case_cycle;
 
-  // Loads and drops
+  // Block whose hold words each path's load must carry. The escalations that
+  // turn the round robin write a block number that no schedule writes.
+  localparam int TurnBlock = 15;
+  int expected_block[Paths];
+
+  // Order in which the copies took the write port, the path whose load runs,
+  // and the last copy abandoned while the load of an earlier copy ran
+  int copy_rank[Paths];
+  int copies_started;
+  int loading_path;
+  int abort_in_load;
+  int abort_path;
+  int abort_load_path;
+  int abort_beat;
+
+  function automatic void clear_outcomes();
+    for (int path = 0; path < Paths; path++) begin
+      loaded[path] = 1'b0;
+      dropped[path] = 1'b0;
+      last_word[path] = -1;
+      copy_rank[path] = -1;
+    end
+    copies_started = 0;
+    loading_path = -1;
+    abort_in_load = 0;
+    abort_path = -1;
+    abort_load_path = -1;
+    abort_beat = -1;
+  endfunction
+
+  // Copies, loads and drops
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int path = 0; path < Paths; path++) begin
+        if (esc_ready[path] && copy_rank[path] < 0) begin
+          copy_rank[path] = copies_started;
+          copies_started++;
+        end
+      end
       if (|load_valid) begin
         int path;
         path = int'(load_tag[SoftTagW-1-:3]);
-        if (load_data != hold_word(path, 0, int'(load_beat))) begin
+        if (load_data != hold_word(path, expected_block[path], int'(load_beat))) begin
           fail_check($sformatf(
                      "path %0d load beat %0d data differs from its hold word", path, load_beat));
         end
+        if (load_beat == 0) loading_path = path;
         if (load_beat == BeatW'(Beats - 1)) loaded[path] = 1'b1;
       end
       for (int path = 0; path < Paths; path++) begin
+        if (esc_abort[path] && loading_path >= 0 && copy_rank[path] > copy_rank[loading_path]) begin
+          abort_in_load++;
+          abort_path = path;
+          abort_load_path = loading_path;
+          abort_beat = int'(load_beat);
+        end
         if (drop_valid[path]) dropped[path] = 1'b1;
         if (esc_valid[path] && esc_ready[path] && esc_beat[path*BeatW+:BeatW] == BeatW'(Beats - 1))
           last_word[path] = case_cycle;
       end
+      if (|load_valid && load_beat == BeatW'(Beats - 1)) loading_path = -1;
     end
   end
 
@@ -223,6 +268,23 @@ module tb_esc_queue;
     end
   endfunction
 
+  // Every block's eight beats spread evenly over spacing cycles, one block
+  // after another on every path
+  function automatic void spread_schedule(int spacing);
+    bit idle[];
+    int credit;
+    idle = new[spacing];
+    credit = 0;
+    foreach (idle[offset]) begin
+      credit += Beats;
+      idle[offset] = credit < spacing;
+      if (!idle[offset]) credit -= spacing;
+    end
+    for (int path = 0; path < Paths; path++) begin
+      for (int block = 0; block < CaseBlocks; block++) place_block(path, block, spacing * block, idle);
+    end
+  endfunction
+
   // Line rate: blocks at least 8 cycles apart, each window of spacing[path][block]
   // cycles with its idle cycles at random offsets. Eight blocks in 8-cycle
   // windows are within the burst bound of the interface specification.
@@ -272,8 +334,9 @@ module tb_esc_queue;
   int sustained_cases = 0;
   int line_rate_cases = 0;
 
-  // Cases run, by rate, escalations of the cycle and copies lost
-  covergroup case_cg with function sample (int kind, int count, int lost);
+  // Cases run, by rate, escalations of the cycle, copies lost and copies
+  // abandoned while the load of an earlier copy ran
+  covergroup case_cg with function sample (int kind, int count, int lost, bit abort_in_load);
     kind_cp: coverpoint kind {
       bins sustained = {KindSustained};
       bins line_rate = {KindLineRate};
@@ -288,28 +351,94 @@ module tb_esc_queue;
       bins none = {0};
       bins some = {[1 : Entries]};
     }
+    abort_in_load_cp: coverpoint abort_in_load {
+      bins none = {0};
+      bins during_load = {1};
+    }
     kind_count_cx: cross kind_cp, count_cp;
   endgroup
 
   case_cg case_coverage = new();
 
-  // Runs the schedule from reset. Every path pushes its block 0 when its
-  // verdict comes if it is escalated, and the escalated blocks end together
-  // so their verdicts come in one cycle.
+  // Turns the round robin to path turn (1 to 3) after reset. Paths 4 and up
+  // take all entries but turn, and three cycles later paths 0 to turn ask
+  // for the rest, so path turn is refused and the round robin goes on from
+  // it. Every block is in slot 0 and must reach a decoder, but the refused one.
+  localparam int TurnGap = 3;
+  localparam int TurnLimit = 400;
 
-  task automatic run_case(input string name, input int sure, input int kind, output int reached);
+  task automatic turn_round_robin(input string name, input int turn);
+    bit taking[Paths];
+    bit asking[Paths];
+    int last;
+    bit ended;
+    for (int path = 0; path < Paths; path++) begin
+      taking[path] = path >= 4 && path < 4 + Entries - turn;
+      asking[path] = path <= turn;
+      if (taking[path] || asking[path]) expected_block[path] = TurnBlock;
+    end
+    last = Beats - 1 + VerdictCycles + TurnGap;
+    for (int t = 0; t <= last; t++) begin
+      for (int path = 0; path < Paths; path++) begin
+        hold_valid[path] = (taking[path] || asking[path]) && t < Beats;
+        hold_beat[path*BeatW+:BeatW] = BeatW'(t < Beats ? t : 0);
+        hold_slot[path*HoldSlotW+:HoldSlotW] = '0;
+        hold_data[path*HoldW+:HoldW] = hold_word(path, TurnBlock, t < Beats ? t : 0);
+        push_valid[path] = (taking[path] && t == Beats - 1 + VerdictCycles) ||
+            (asking[path] && t == last);
+        push_slot[path*HoldSlotW+:HoldSlotW] = '0;
+        push_tag[path*TagW+:TagW] = TagW'(TurnBlock);
+      end
+      @(negedge clk);
+    end
+    hold_valid = '0;
+    push_valid = '0;
+
+    ended = 1'b0;
+    for (int waited = 0; waited < TurnLimit && !ended; waited++) begin
+      ended = occupancy == 0;
+      for (int path = 0; path < Paths; path++) begin
+        if ((taking[path] || asking[path]) && !loaded[path] && !dropped[path]) ended = 1'b0;
+      end
+      @(negedge clk);
+    end
+    for (int path = 0; path < Paths; path++) begin
+      if (taking[path] || asking[path]) begin
+        if (loaded[path] != (path != turn) || dropped[path] != (path == turn)) begin
+          fail_check($sformatf(
+                     "%s: turning escalation of path %0d loaded %0d and dropped %0d",
+                     name,
+                     path,
+                     loaded[path],
+                     dropped[path]
+                     ));
+        end else begin
+          pass_check();
+        end
+      end
+      expected_block[path] = 0;
+    end
+  endtask
+
+  // Runs the schedule from reset, after turning the round robin to path turn
+  // when turn is not 0. Every path pushes its block 0 when its verdict comes
+  // if it is escalated, and the escalated blocks end together so their
+  // verdicts come in one cycle.
+
+  task automatic run_case(input string name, input int sure, input int kind, output int reached,
+                          input int turn = 0);
     int count;
     int verdict_cycle;
     int slot[Paths];
+    int first_slot[Paths];
     int ranked;
+    int ranked_path;
     string outcome;
 
     count = 0;
     verdict_cycle = -1;
     for (int path = 0; path < Paths; path++) begin
-      loaded[path] = 1'b0;
-      dropped[path] = 1'b0;
-      last_word[path] = -1;
+      expected_block[path] = 0;
       slot[path] = 0;
       if (escalated[path]) begin
         count++;
@@ -320,6 +449,7 @@ module tb_esc_queue;
         end
       end
     end
+    clear_outcomes();
 
     @(negedge clk);
     rst_n = 1'b0;
@@ -327,6 +457,14 @@ module tb_esc_queue;
     push_valid = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    if (turn != 0) begin
+      turn_round_robin(name, turn);
+      for (int path = 0; path <= turn; path++) slot[path] = 1;
+      for (int path = 4; path < 4 + Entries - turn; path++) slot[path] = 1;
+      clear_outcomes();
+    end
+    for (int path = 0; path < Paths; path++) first_slot[path] = slot[path];
 
     for (int t = 0; t < CaseCycles; t++) begin
       case_cycle = t;
@@ -336,7 +474,7 @@ module tb_esc_queue;
         hold_slot[path*HoldSlotW+:HoldSlotW] = HoldSlotW'(slot[path]);
         hold_data[path*HoldW+:HoldW] = hold_word(path, block_at[path][t], beat_at[path][t]);
         push_valid[path] = escalated[path] && t == verdict_cycle;
-        push_slot[path*HoldSlotW+:HoldSlotW] = '0;
+        push_slot[path*HoldSlotW+:HoldSlotW] = HoldSlotW'(first_slot[path]);
         push_tag[path*TagW+:TagW] = '0;
         if (beat_at[path][t] == Beats - 1) slot[path] = (slot[path] + 1) % HoldSlots;
       end
@@ -346,39 +484,41 @@ module tb_esc_queue;
     push_valid = '0;
 
     // Every escalation ends once, and the first ones in round-robin order,
-    // lowest path first from reset, reach a decoder
+    // from path turn, reach a decoder
     ranked = 0;
     reached = 0;
     outcome = "";
-    for (int path = 0; path < Paths; path++) begin
-      if (escalated[path]) begin
-        if (loaded[path] == dropped[path]) begin
+    for (int step = 0; step < Paths; step++) begin
+      ranked_path = (turn + step) % Paths;
+      if (escalated[ranked_path]) begin
+        if (loaded[ranked_path] == dropped[ranked_path]) begin
           fail_check($sformatf(
                      "%s: the escalation of path %0d ended %0d times",
                      name,
-                     path,
-                     loaded[path] + dropped[path]
+                     ranked_path,
+                     loaded[ranked_path] + dropped[ranked_path]
                      ));
         end else begin
           pass_check();
         end
-        if (loaded[path]) reached++;
-        if (ranked < sure && !loaded[path]) begin
+        if (loaded[ranked_path]) reached++;
+        if (ranked < sure && !loaded[ranked_path]) begin
           fail_check($sformatf(
                      "%s: escalation %0d of %0d (path %0d) did not reach a decoder",
                      name,
                      ranked + 1,
                      count,
-                     path
+                     ranked_path
                      ));
         end else begin
           pass_check();
         end
-        outcome = {outcome, $sformatf(" %0d:%s", path, loaded[path] ? "decoded" : "dropped")};
+        outcome = {outcome, $sformatf(
+                   " %0d:%s", ranked_path, loaded[ranked_path] ? "decoded" : "dropped")};
         ranked++;
       end
     end
-    case_coverage.sample(kind, count, count - reached);
+    case_coverage.sample(kind, count, count - reached, abort_in_load > 0);
     if (kind == KindLineRate) begin
       line_rate_cases++;
       if (reached < line_rate_fewest[count]) line_rate_fewest[count] = reached;
@@ -514,6 +654,39 @@ module tb_esc_queue;
     $display(
         "tb_esc_queue: line rate, idle cycles on path 0: the second copy lost in %0d of %0d cases",
         second_lost, cases);
+
+    // Four escalations in one cycle on paths 0 to 3 with the round robin
+    // turned to path 2, so the copies go 2, 3, 0 and 1 and the last one is
+    // older in grant order than the first. Blocks of eight beats in 11
+    // cycles give the first three copies time to finish, and path 1's copy
+    // is abandoned while path 2's load runs between the copy words.
+    clear_schedule();
+    spread_schedule(TurnSpacing);
+    for (int path = 0; path < 4; path++) escalated[path] = 1'b1;
+    run_case("blocks every 11 cycles, four after a turn to path 2", SureSustained, KindSustained,
+             reached, 2);
+    if (copy_rank[2] != 0 || copy_rank[3] != 1 || copy_rank[0] != 2 || copy_rank[1] != 3) begin
+      fail_check($sformatf(
+                 "four after a turn: paths 0 to 3 took the write port %0d, %0d, %0d and %0d, not 2, 3, 0 and 1",
+                 copy_rank[0],
+                 copy_rank[1],
+                 copy_rank[2],
+                 copy_rank[3]
+                 ));
+    end else begin
+      pass_check();
+    end
+    if (abort_path != 1 || abort_load_path != 2 || !loaded[0]) begin
+      fail_check($sformatf(
+                 "four after a turn: copy of path %0d abandoned during the load of path %0d, not path 1 during path 2's with path 0 decoded",
+                 abort_path,
+                 abort_load_path
+                 ));
+    end else begin
+      pass_check();
+    end
+    $display("tb_esc_queue: four after a turn: path %0d abandoned at load beat %0d of path %0d",
+             abort_path, abort_beat, abort_load_path);
 
     // Random idle offsets and spacings on random paths
     for (int index = 0; index < RandomCases; index++) begin
