@@ -41,8 +41,13 @@ planned, and its status changes as the tests land.
        idle cycles that matters to two copies, and at the line rate 8-cycle
        bursts, idle cycles that slow the first copy and random spacings,
        each checked against the copies that the interface specification
-       gives as sure to reach a decoder. The decoders take every load beat,
-       and the unit is reset before each case, not in mid-traffic.
+       gives as sure to reach a decoder. One case turns the request round
+       robin to path 2 with a refused request and then escalates paths 0 to
+       3 in one cycle with blocks every 11 cycles, so the copies go 2, 3, 0
+       and 1 and path 1's copy is abandoned while path 2's load runs. Every
+       loaded word is checked against the hold word the bench wrote. The
+       decoders take every load beat, and the unit is reset before each
+       case, not in mid-traffic.
    * - Datapath loop bench (``datapath_loop``)
      - runs
      - Encoder into lane model into adapter and decoder, skew, gaps, noise,
@@ -119,8 +124,9 @@ planned, and its status changes as the tests land.
        four-path bundles at full load, and a partner that restarts twice
        while the block waits for its ``RESTART`` clear.
    * - Credit bound, parked records, repeated losses, escalation ends,
-       idle credits, the flush's PSNs and soft bursts at the top
-       (``top_link`` seeds 110 to 117)
+       idle credits, the flush's PSNs, soft bursts, a replay timeout
+       just before a flush and a copy abandoned during the load of an
+       earlier copy of its burst (``top_link`` seeds 110 to 119)
      - runs
      - The unused credits of every partner against the specification's
        bound and the rule for missing records on every control flit, on
@@ -235,8 +241,10 @@ Unit tests
    * - Escalation queue
      - Full queue refusal, simultaneous requests for the last entry,
        abandoned copy, oldest-first dispatch
-     - Gap: no bin. The queue runs in the top bench and in the escalation
-       copy bench, and neither has a covergroup of it yet. The hard decoder's side of a refusal and of a
+     - ``case_cg`` (``esc_queue``): ``lost_cp.some`` (abandoned copy) and
+       ``abort_in_load_cp.during_load``. Gap: full queue refusal and
+       simultaneous requests for the last entry have no bin. The hard
+       decoder's side of a refusal and of a
        grant in the request's first cycle is ``hard_decoder_cg``
        ``esc_refuse`` and ``esc_same_cycle_answer``.
    * - Link receive and flit check
@@ -764,6 +772,24 @@ RTL, seed 81 fails that assertion at each of its six initializations, with
        least the expected number decoded (below), ``ESC_REFUSED``
        unchanged, and each partner's NAKs equal to its bundle's lost
        copies. The scoreboard covers the replays of lost copies.
+   * - 119
+     - ``release_escalation_load``
+     - Bundles 0 and 1 on paths 0 and 1 and on paths 2 and 3 with full
+       traffic, no lane skew and one shared beat pattern on the lines into
+       the block. In each of 12 tries, with nothing pending and the queue
+       and both decoders idle, the raw BER into the block on paths 0 to 3
+       rises to 2% to 4% for exactly six blocks. The tries take a block
+       every 10, 11 and 12 cycles in turn and move the blocks one beat
+       against the pattern. A monitor on the escalation queue's ports
+       records the grants and every copy abandoned while the load of a copy
+       granted in the same cycle, which had the write port first, runs.
+       Checks per try: the window's first requests are paths 0 to 3
+       granted in one cycle, every window block is a data flit, six
+       escalations on each path, and ``ESCALATED`` = ``SOFT_OK`` +
+       ``SOFT_FAIL`` + ``OVERFLOW`` once nothing is pending. At least one
+       try must abandon a lower-numbered path's copy during a
+       higher-numbered path's load of the same burst (the count is
+       printed), and the scoreboard checks delivery once and in order.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.
