@@ -168,6 +168,12 @@ module tro_link_partner_bfm
   bit record_blind[PATHS];
   bit trace = 1'b0;
 
+  // Test hooks: positions whose record no header carries, and paths on which
+  // every control flit goes out with a bad CRC
+  bit record_left_out[POSITIONS];
+  bit control_lost[PATHS];
+  int control_lost_sent = 0;
+
   // Counters
   longint cycle;
   int flits_sent[VCS];
@@ -270,6 +276,7 @@ module tro_link_partner_bfm
   logic [`TRO_PSN_W-1:0] psn_expected[PATHS];
   bit psn_after_control[PATHS];
   bit psn_flushed[PATHS];
+  bit psn_init_ack[PATHS];
   bit psn_skipped[PATHS][PSN_SPACE];
   bit psn_skipped_epoch[PATHS];
   logic [`TRO_PSN_W-1:0] nak_base_seen[PATHS];
@@ -545,6 +552,7 @@ module tro_link_partner_bfm
       rx_accepted[p] = 1'b0;
       rx_epoch[p] = 1'b0;
       forget_psn_order(p);
+      psn_init_ack[p] = 1'b0;
       for (int x = 0; x < PSN_SPACE; x++) psn_skipped[p][x] = 1'b0;
     end
 
@@ -606,7 +614,9 @@ module tro_link_partner_bfm
       new_flit_path[p] = 1'b1;
       rx_signal[p]     = 1'b1;
       record_blind[p]  = 1'b0;
+      control_lost[p]  = 1'b0;
     end
+    for (int q = 0; q < POSITIONS; q++) record_left_out[q] = 1'b0;
   end
 
   // Health figure, once per decoded block
@@ -1333,11 +1343,13 @@ module tro_link_partner_bfm
   // Header, Link-state word and Bundle initialization exchange). A control
   // flit names the PSN that the path's next data flit will carry, so with no
   // block lost in between the next frame shows that PSN again. A data flit
-  // takes the path's next PSN. PSNs that the next frame passes over were
-  // never sent, so no PSN_LOW may still hold one open and no NAK may name
-  // one. From a control flit with INIT_ACK until the next data flit no PSN
-  // entry of the path is open, so PSN_LOW equals the frame's next PSN.
-  // Restart flits are left out, because the exchange sets new PSNs.
+  // takes the path's next PSN. A flit dropped before it started gives its
+  // PSN to the path's next data flit, timeout or not, so no frame may pass a
+  // PSN over. After one that does, the PSNs passed over were never sent, so
+  // no PSN_LOW may still hold one open and no NAK may name one. From a
+  // control flit with INIT_ACK until the next data flit no PSN entry of the
+  // path is open, so PSN_LOW equals the frame's next PSN. Restart flits are
+  // left out, because the exchange sets new PSNs.
   task automatic check_psn_order(input int p, input header_t h, input frame_t frame);
     logic [63:0] info;
     logic [`TRO_LINK_STATE_W-1:0] word;
@@ -1371,6 +1383,10 @@ module tro_link_partner_bfm
       else if (psn_newer(psn_expected[p], h.psn))
         psn_error($sformatf("path %0d: %s flit shows PSN %0d, older than %0d after the data flit before it",
                             p, control ? "control" : "data", h.psn, psn_expected[p]));
+      else if (h.psn != psn_expected[p])
+        psn_error($sformatf("path %0d: %s flit shows PSN %0d after data flit %0d, so PSN %0d was never sent",
+                            p, control ? "control" : "data", h.psn, psn_expected[p] - 1'b1,
+                            psn_expected[p]));
       else if (psn_after_control[p] && !control)
         psn_controls_matched++;
       if (psn_newer(h.psn, psn_expected[p])) begin
@@ -1387,7 +1403,11 @@ module tro_link_partner_bfm
         break;
       end
 
-    if (control && info[`TRO_CTL_INIT_ACK]) psn_flushed[p] = 1'b1;
+    // Only the first control flit with INIT_ACK in a run marks the
+    // initialization. Data flits can come between the later ones, and their
+    // PSN entries stay open.
+    if (control && info[`TRO_CTL_INIT_ACK] && !psn_init_ack[p]) psn_flushed[p] = 1'b1;
+    if (control) psn_init_ack[p] = info[`TRO_CTL_INIT_ACK];
     if (psn_flushed[p]) begin
       psn_low_checked++;
       if (low != h.psn)
@@ -1851,7 +1871,8 @@ module tro_link_partner_bfm
     int rx_path;
     for (int position = 0; position < POSITIONS; position++) begin
       rx_path = path_of_position(position);
-      if (rx_path != NO_PATH && rx_accepted[rx_path]) accepted.push_back(rx_path);
+      if (rx_path != NO_PATH && rx_accepted[rx_path] && !record_left_out[position])
+        accepted.push_back(rx_path);
     end
     if (accepted.size() == 0) accepted.push_back(p);
     q = accepted[record_rotation%accepted.size()];
@@ -1869,6 +1890,15 @@ module tro_link_partner_bfm
     h.ack_nak   = rx_nak[q];
     h.ack_chunk = `TRO_ACK_CHUNK_W'(chunk);
     h.ack_map   = rx_map[q][`TRO_ACK_MAP_W*chunk+:`TRO_ACK_MAP_W];
+
+    // A left-out position that the sending path falls back on goes as no
+    // record at all, with the other epoch and nothing received
+    if (record_left_out[position_cfg[q]]) begin
+      h.ack_epoch = !rx_epoch[q];
+      h.ack_base  = '0;
+      h.ack_nak   = 1'b0;
+      h.ack_map   = '0;
+    end
   endtask
 
   // Replay target of a marked entry: the healthiest other usable path
@@ -2099,6 +2129,10 @@ module tro_link_partner_bfm
         loss_requests.delete(i);
         break;
       end
+    end
+    if (!data && control_lost[p] && damage < 0) begin
+      damage = DAMAGE_CRC;
+      control_lost_sent++;
     end
     if (damage == DAMAGE_CRC) frame[`TRO_PAYLOAD_LSB] = !frame[`TRO_PAYLOAD_LSB];
     if (damage == DAMAGE_SOFT_POISON) poison(p, frame);
