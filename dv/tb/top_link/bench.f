@@ -42,5 +42,6 @@ dv/bfm/tro_delivery_scoreboard.sv
 dv/bfm/tro_apb_master_bfm.sv
 dv/bfm/tro_fast_path_mon.sv
 dv/bfm/tro_soft_commit_mon.sv
+dv/bfm/tro_tx_psn_mon.sv
 +incdir+dv/tb/top_link
 dv/tb/top_link/tb_top_link.sv
