@@ -516,8 +516,8 @@ module tro_link_tx (
   // goes out next and the partner must not read its PSN as lost
   wire [PSN_W-1:0] control_psn = head_occupied ? head_psn : next_psn;
 
-  // PSN the path goes on from after a flush: that of the first flit dropped,
-  // which a control flit may already have named
+  // PSN of the oldest flit not on the line by the end of this cycle, which a control flit
+  // may have named. PSN_LOW never passes it, and the path goes on from it after a flush.
   wire [PSN_W-1:0] head_psn_next = head_psn + 1'b1;
   assign flush_psn = start_data ? head_psn_next : control_psn;
 

@@ -8,7 +8,9 @@
 // PSN_LOW is made in the first stage and registered as a slot vector.
 // Closures of local data entries leave as per-entry, per-generation hit
 // vectors, and closures of other paths' entries stay in their slots until
-// their ACK or mark event has gone out.
+// their ACK or mark event has gone out. PSN_LOW never passes flush_psn, the
+// PSN that link transmit names next, so a PSN that a control flit has shown
+// is never skipped, whatever closed its entry.
 module tro_rb_window #(
     parameter ENTRIES = `TRO_REPLAY_ENTRIES,
     parameter ENTRY_W = `TRO_REPLAY_ID_W
@@ -408,29 +410,55 @@ module tro_rb_window #(
     end
   end
 
-  // Oldest open entry, one cycle behind the open bits. We search the slots
-  // from PSN_LOW upward and, when none is open there, the wrapped slots
-  // below it, so no rotate or add sits on the feedback into PSN_LOW.
-  reg [ SLOTS-1:0] open_upper;
+  // PSN that link transmit names, registered. flush_psn is the PSN of its
+  // oldest flit not yet on the line, or the next PSN when it holds none. That
+  // flit keeps its slot in the search below even when a timeout or path down
+  // has closed its entry, and a flush or restart, which drops it, ends that.
+  // The register lags a cycle without a gap: a flit first held in cycle t
+  // was taken in cycle t - 1, so its entry is open in cycle t whatever
+  // closes then.
+  reg [SLOT_W-1:0] named_slot_reg;
+  reg              named_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      named_held_reg <= 1'b0;
+    end else begin
+      named_held_reg <= (flush_psn != next_psn_reg) && !flush && !restart_d2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    named_slot_reg <= flush_psn[SLOT_W-1:0];
+  end
+
+  // Oldest open entry or held flit, one cycle behind the open bits. We
+  // search the slots from PSN_LOW upward and, when none is set there, the
+  // wrapped slots below it, so no rotate or add sits on the feedback into
+  // PSN_LOW. The held flit lies before the next PSN, so its slot is never
+  // that of the next PSN.
+  reg [ SLOTS-1:0] search_slots;
+  reg [ SLOTS-1:0] search_upper;
   reg [SLOT_W-1:0] upper_first;
   reg [SLOT_W-1:0] wrapped_first;
   reg [ PSN_W-1:0] oldest_psn;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      open_upper[s] = open_reg[s] && low_above[s];
+      search_slots[s] = open_reg[s] || (named_held_reg && (named_slot_reg == s[SLOT_W-1:0]));
+      search_upper[s] = search_slots[s] && low_above[s];
     end
     upper_first   = {SLOT_W{1'b0}};
     wrapped_first = {SLOT_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (open_upper[s]) begin
+      if (search_upper[s]) begin
         upper_first = s[SLOT_W-1:0];
       end
-      if (open_reg[s]) begin
+      if (search_slots[s]) begin
         wrapped_first = s[SLOT_W-1:0];
       end
     end
-    if (|open_upper) begin
+    if (|search_upper) begin
       oldest_psn = {psn_low_reg[PSN_W-1], upper_first};
     end else begin
       oldest_psn = {!psn_low_reg[PSN_W-1], wrapped_first};
@@ -438,27 +466,20 @@ module tro_rb_window #(
   end
 
   // After a flush the path goes on from the first PSN that link transmit
-  // dropped, and PSN_LOW shows it in the next cycle. When a timeout has
-  // already moved PSN_LOW past that PSN, PSN_LOW wins, because it must never
-  // move back. flush_psn lies less than SLOTS behind the next PSN, so it is
-  // behind PSN_LOW exactly when it is 65 to 127 ahead of it. A flit taken in
-  // the flush cycle comes with flush_psn at the next PSN, which keeps the
-  // increment off the flush's way.
-  wire [PSN_W-1:0] flush_ahead = flush_psn - psn_low_reg;
-  wire flush_behind = flush_ahead[PSN_W-1] && (flush_ahead[PSN_W-2:0] != {(PSN_W - 1) {1'b0}});
-  wire [PSN_W-1:0] resume_psn = flush_behind ? psn_low_reg : flush_psn;
-
-  // Sequence numbers
+  // dropped, and PSN_LOW shows it in the next cycle. PSN_LOW never passes
+  // that PSN, so it never moves back here. A flit taken in the flush cycle
+  // comes with flush_psn at the next PSN, which keeps the increment off the
+  // flush's way.
   always @* begin
     next_psn_next = next_psn_reg;
     if (sent_take) begin
       next_psn_next = next_psn_plus;
     end else if (flush) begin
-      next_psn_next = resume_psn;
+      next_psn_next = flush_psn;
     end
-    psn_low_next = any_open ? oldest_psn : next_psn_reg;
+    psn_low_next = (any_open || named_held_reg) ? oldest_psn : next_psn_reg;
     if (flush) begin
-      psn_low_next = resume_psn;
+      psn_low_next = flush_psn;
     end
     if (restart_d2_reg) begin
       next_psn_next = {PSN_W{1'b0}};
@@ -476,10 +497,11 @@ module tro_rb_window #(
     end
   end
 
-  // Replay timer on the oldest open entry. The expiry fans out to every
-  // slot's closure, so we compare a cycle ahead, on the timer and limit of the
-  // next cycle, and keep timer_due_reg equal to (timer_reg + 1 >= limit). The
-  // timer never passes 16'hfffe, where the compare holds for any limit.
+  // Replay timer on PSN_LOW while an entry is open. The expiry fans out to
+  // every slot's closure, so we compare a cycle ahead, on the timer and limit
+  // of the next cycle, and keep timer_due_reg equal to (timer_reg + 1 >=
+  // limit). The timer never passes 16'hfffe, where the compare holds for any
+  // limit.
   wire        timer_clear;
   wire [16:0] timer_plus_two;
 
