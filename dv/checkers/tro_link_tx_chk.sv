@@ -118,6 +118,7 @@ module tro_link_tx_chk (
   logic start_after_flush;
   logic frame_after_flush;
   logic low_bad;
+  logic low_passed;
   always_ff @(posedge clk) begin
     crc_bad <= 1'b0;
     psn_bad <= 1'b0;
@@ -125,6 +126,7 @@ module tro_link_tx_chk (
     psn_overflow <= 1'b0;
     line_bad <= 1'b0;
     low_bad <= 1'b0;
+    low_passed <= 1'b0;
     if (!sending) begin
       psn_queue.delete();
       credit_seen <= 1'b0;
@@ -178,6 +180,9 @@ module tro_link_tx_chk (
         crc_bad <= sending && crc32_bytes(whole, `TRO_CRC_COVER_BYTES) != whole[`TRO_CRC_LSB+:32];
         low_bad <= sending && frame_after_flush &&
             (whole[PSN_LOW_LSB+:`TRO_PSN_W] != whole[`TRO_HDR_PSN]);
+        low_passed <= sending &&
+            (int'(`TRO_PSN_W'(whole[`TRO_HDR_PSN] - whole[PSN_LOW_LSB+:`TRO_PSN_W])) >
+             `TRO_PSN_WINDOW);
       end else begin
         frame_bits[BEAT_W*m_frame_beat+:BEAT_W] <= m_frame_data;
       end
@@ -341,6 +346,11 @@ module tro_link_tx_chk (
   // shows PSN_LOW equal to its PSN
   a_flush_psn_low :
   assert property (@(posedge clk) rst_n |-> !low_bad);
+
+  // No frame shows a PSN_LOW past its own PSN, so the partner's base never
+  // passes a PSN that the path still sends or has named
+  a_psn_low_line :
+  assert property (@(posedge clk) rst_n |-> !low_passed);
 
   // Nothing taken before a flush goes on the line after it, apart from the
   // data frame that had started by the flush cycle

@@ -204,6 +204,12 @@ module tro_replay_buffer_chk #(
   else $error("tro_replay_buffer: timer due %0d at timer %0d, limit %0d", $sampled(timer_due),
               $sampled(timer), $sampled(limit_before));
 
+  // With no entry open, PSN_LOW is the next PSN, or the PSN that link
+  // transmit named two cycles before while it held a flit
+  logic named_held;
+
+  assign named_held = (flush_psn != next_psn) && !flush;
+
   a_psn_low_oldest :
   assert property (@(posedge clk) rst_n && window_empty && $past(
       rst_n && window_empty
@@ -211,6 +217,8 @@ module tro_replay_buffer_chk #(
       s_sent_valid
   ) && !$past(
       restart
+  ) && !$past(
+      named_held, 2
   ) |-> psn_low == next_psn)
   else $error("tro_replay_buffer: PSN_LOW %0d with an empty window, next PSN %0d", psn_low,
               next_psn);
@@ -664,26 +672,42 @@ module tro_replay_buffer_chk #(
                 mark_lag);
   end
 
-  // The path goes on from flush_psn after a flush, or from PSN_LOW when that
-  // is newer, and shows it as PSN_LOW from the next cycle. flush_psn lies
-  // less than a window behind the next PSN, and a flit taken in the flush
-  // cycle drops nothing, so it comes with flush_psn at the next PSN.
-  logic [`TRO_PSN_W-1:0] flush_back;
-  logic [`TRO_PSN_W-1:0] resume_psn;
+  // With no entry open, PSN_LOW is the PSN of the flit that link transmit
+  // held two cycles before, also after a timeout has closed its entry
+  a_psn_low_named :
+  assert property (@(posedge clk) rst_n && !restart_recent && $past(
+      rst_n && window_empty && !flush && !restart_recent
+  ) && $past(
+      rst_n && named_held, 2
+  ) |-> psn_low == $past(
+      flush_psn, 2
+  ))
+  else $error("tro_replay_buffer: PSN_LOW %0d with an empty window, link transmit holding PSN %0d",
+              psn_low, $past(flush_psn, 2));
 
-  assign flush_back = next_psn - flush_psn;
-  assign resume_psn = (flush_back > in_flight) ? psn_low : flush_psn;
+  // PSN_LOW never passes the PSN that link transmit names, so the partner's
+  // base never passes a PSN that a control flit has shown
+  a_psn_low_held :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && !restart_recent |->
+      `TRO_PSN_W'(flush_psn - psn_low) <= in_flight)
+  else $error("tro_replay_buffer: PSN_LOW %0d has passed PSN %0d of a flit link transmit holds",
+              psn_low, flush_psn);
 
+  // The path goes on from flush_psn after a flush and shows it as PSN_LOW
+  // from the next cycle. flush_psn lies from PSN_LOW to the next PSN, and a
+  // flit taken in the flush cycle drops nothing, so it comes with flush_psn
+  // at the next PSN.
   a_flush_psn_range :
   assert property (@(posedge clk) rst_n && flush |->
-      int'(flush_back) < Slots && (!s_sent_valid || flush_psn == next_psn))
-  else $error("tro_replay_buffer: flush at PSN %0d with next PSN %0d", flush_psn, next_psn);
+      `TRO_PSN_W'(flush_psn - psn_low) <= in_flight && (!s_sent_valid || flush_psn == next_psn))
+  else $error("tro_replay_buffer: flush at PSN %0d with PSN_LOW %0d and next PSN %0d", flush_psn,
+              psn_low, next_psn);
 
   a_flush_resume :
   assert property (@(posedge clk) rst_n && flush && !restart_recent |=> !rst_n ||
-      (psn_low == $past(resume_psn) && next_psn == $past(resume_psn) + $past(s_sent_valid)))
+      (psn_low == $past(flush_psn) && next_psn == $past(flush_psn) + $past(s_sent_valid)))
   else $error("tro_replay_buffer: PSN_LOW %0d and next PSN %0d after a flush to PSN %0d",
-              $sampled(psn_low), $sampled(next_psn), $past(resume_psn));
+              $sampled(psn_low), $sampled(next_psn), $past(flush_psn));
 
   // PSN_LOW never moves back outside a restart, or the partner's base could
   // pass a PSN that is sent again
