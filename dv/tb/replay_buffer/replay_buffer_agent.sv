@@ -41,7 +41,7 @@ module replay_buffer_agent #(
   logic                        restart = 1'b0;
   logic                        path_down = 1'b0;
   logic                        flush = 1'b0;
-  logic [      `TRO_PSN_W-1:0] flush_psn = '0;
+  wire  [      `TRO_PSN_W-1:0] flush_psn;
   logic                        tx_epoch = 1'b1;
   logic [                15:0] timer_limit = TimerOff;
   logic [           Paths-1:0] ack_valid = '0;
@@ -158,6 +158,21 @@ module replay_buffer_agent #(
   logic [    BeatW-1:0] entry_data       [ ENTRIES] [Beats];
   int                   cycle_count;
   int                   low_changed_at;
+  int                   psn_taken_at     [PsnSpace];
+
+  // Link transmit holds the newest flits taken (held of them, the oldest at
+  // held_head), which are not yet on the line, and names the oldest, or the
+  // next PSN when it holds none. A flit starts in the cycle after its take
+  // unless keep_held is set.
+  int                   held = 0;
+  int                   held_head = 0;
+  bit                   keep_held = 1'b0;
+
+  assign flush_psn = (held > 0) ? `TRO_PSN_W'(held_head) : next_psn;
+
+  function automatic int named_psn();
+    return (held > 0) ? held_head : model_next;
+  endfunction
 
   // Expected and seen outputs of the step
   logic [     RefW-1:0] expect_ack       [$];
@@ -169,6 +184,7 @@ module replay_buffer_agent #(
   int                   seen_naks;
   int                   seen_timeouts;
   int                   seen_replays;
+  int                   timeout_cycle;
   int                   quiet_cycles;
   int                   reading_entry = -1;
   int                   last_offered;
@@ -184,6 +200,7 @@ module replay_buffer_agent #(
   int                   count_flushes;
   int                   count_timeouts;
   int                   count_races;
+  int                   count_held_timeouts;
 
   // The counts above go to the coverage data as well. The covergroup takes a
   // sample in the cycle a count rises, read at the falling edge.
@@ -198,6 +215,7 @@ module replay_buffer_agent #(
     CoverFlushes,
     CoverTimeouts,
     CoverRaces,
+    CoverHeldTimeouts,
     CoverCount
   } cover_e;
 
@@ -213,6 +231,7 @@ module replay_buffer_agent #(
       bins flushes = {CoverFlushes};
       bins timeouts = {CoverTimeouts};
       bins races = {CoverRaces};
+      bins held_timeouts = {CoverHeldTimeouts};
     }
   endgroup
 
@@ -230,6 +249,7 @@ module replay_buffer_agent #(
       CoverFlushes: return count_flushes;
       CoverTimeouts: return count_timeouts;
       CoverRaces: return count_races;
+      CoverHeldTimeouts: return count_held_timeouts;
       default: return 0;
     endcase
   endfunction
@@ -275,7 +295,10 @@ module replay_buffer_agent #(
       if (entry_mark_valid) seen_mark.push_back(entry_mark_ref);
       if (free_valid) seen_free.push_back(free_desc);
       if (stat_nak_received) seen_naks++;
-      if (stat_timeout) seen_timeouts++;
+      if (stat_timeout) begin
+        seen_timeouts++;
+        timeout_cycle <= cycle_count;
+      end
       if (stat_replay) seen_replays++;
       quiet_cycles <= (entry_ack_valid || entry_mark_valid || free_valid) ? 0 : quiet_cycles + 1;
       cycle_count <= cycle_count + 1;
@@ -300,12 +323,18 @@ module replay_buffer_agent #(
     end
   end
 
+  // PSN_LOW: the oldest open entry or held flit, else the next PSN. A held
+  // flit keeps PSN_LOW when a timeout has closed its entry.
   function automatic void recompute_low();
     int old_low;
+    int named;
     old_low = model_low;
+    named = named_psn();
     model_low = model_next;
     for (int i = psn_offset(model_next, old_low) - 1; i >= 0; i--) begin
-      if (psn_open[(old_low+i)&(PsnSpace-1)]) model_low = (old_low + i) & (PsnSpace - 1);
+      int psn;
+      psn = (old_low + i) & (PsnSpace - 1);
+      if (psn_open[psn] || (held > 0 && psn == named)) model_low = psn;
     end
     if (model_low != old_low) low_changed_at = cycle_count;
   endfunction
@@ -391,6 +420,25 @@ module replay_buffer_agent #(
     return nak_closed;
   endfunction
 
+  // Timer expiry in cycle expiry: every entry open in that cycle, so taken
+  // in an earlier one, closes as a NAK would close it. Returns whether the
+  // entry of a held flit closed.
+  function automatic bit expire_model(input int expiry);
+    bit held_closed;
+    held_closed = 1'b0;
+    for (int i = 0; i < psn_offset(model_next, model_low); i++) begin
+      int psn;
+      psn = (model_low + i) & (PsnSpace - 1);
+      if (psn_open[psn] && psn_taken_at[psn] < expiry) begin
+        psn_open[psn] = 1'b0;
+        mark_model(psn_ref[psn]);
+        if (psn_offset(psn, held_head) < held) held_closed = 1'b1;
+      end
+    end
+    recompute_low();
+    return held_closed;
+  endfunction
+
   function automatic bit model_room_new();
     bit entry_free_found;
     entry_free_found = 1'b0;
@@ -418,6 +466,9 @@ module replay_buffer_agent #(
   function automatic void reset_model();
     model_next = 0;
     model_low = 0;
+    held = 0;
+    held_head = 0;
+    keep_held = 1'b0;
     for (int p = 0; p < PsnSpace; p++) psn_open[p] = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       entry_used[e] = 1'b0;
@@ -442,7 +493,22 @@ module replay_buffer_agent #(
     event_ack_valid = '0;
     event_mark_valid = '0;
     flush = 1'b0;
+    if (!keep_held) start_held();
   endtask
+
+  // Held flits go on the line, all of them or the oldest
+  function automatic void start_held();
+    if (held > 0) begin
+      held = 0;
+      recompute_low();
+    end
+  endfunction
+
+  function automatic void start_oldest();
+    held--;
+    held_head = (held_head + 1) & (PsnSpace - 1);
+    recompute_low();
+  endfunction
 
   // Multiset comparison of what the unit sent against the model
   task automatic compare_refs(string what, ref logic [RefW-1:0] expected[$],
@@ -566,8 +632,11 @@ module replay_buffer_agent #(
     entry_desc[entry] = desc;
     psn_open[model_next] = 1'b1;
     psn_ref[model_next] = make_ref(int'(PATH_ID), entry, entry_gen[entry]);
-    if (!any_open_before(model_next)) model_low = model_next;
+    psn_taken_at[model_next] = cycle_count;
+    if (!any_open_before(model_next) && held == 0) model_low = model_next;
+    if (held == 0) held_head = model_next;
     model_next = (model_next + 1) & (PsnSpace - 1);
+    held++;
     if (model_next == 0) count_psn_wraps++;
   endtask
 
@@ -584,8 +653,11 @@ module replay_buffer_agent #(
     sent_desc = DescW'($urandom);
     psn_open[model_next] = 1'b1;
     psn_ref[model_next] = reference;
-    if (!any_open_before(model_next)) model_low = model_next;
+    psn_taken_at[model_next] = cycle_count;
+    if (!any_open_before(model_next) && held == 0) model_low = model_next;
+    if (held == 0) held_head = model_next;
     model_next = (model_next + 1) & (PsnSpace - 1);
+    held++;
     if (model_next == 0) count_psn_wraps++;
   endtask
 
@@ -815,9 +887,22 @@ module replay_buffer_agent #(
     settle_and_compare(0, 0, 0, 0, 0);
   endtask
 
-  task automatic step_timeout();
+  // Link transmit can hold new flits taken just before the timeout, one to
+  // three of them in half the random timeouts (hold, or a random count when
+  // negative). The timeout closes and marks their entries too, PSN_LOW stays
+  // at the oldest of them, and they then go on the line or a flush drops
+  // them.
+  task automatic step_timeout(input int hold = -1);
     bit had_open;
     int limit;
+    int entry;
+    if (hold < 0) hold = coin() ? $urandom_range(1, 3) : 0;
+    keep_held = 1'b1;
+    for (int f = 0; f < hold && model_room_new(); f++) begin
+      drive_new_flit(entry);
+      next_cycle();
+      clear_inputs();
+    end
     had_open = any_open();
     limit = $urandom_range(20, 60);
     timer_limit = limit[15:0];
@@ -828,7 +913,15 @@ module replay_buffer_agent #(
     end
     timer_limit = TimerOff;
     if (had_open) count_timeouts++;
+    if (had_open && held > 0) count_held_timeouts++;
     settle_and_compare(0, 0, had_open ? 1 : 0, had_open ? 1 : 0, 0);
+    if (held > 0 && coin()) begin
+      step_flush(0);
+    end else begin
+      keep_held = 1'b0;
+      start_held();
+      settle_and_compare(0, 0, 0, 0, 0);
+    end
   endtask
 
   // A NAK for the only open entry near the cycle its timer expires
@@ -901,21 +994,23 @@ module replay_buffer_agent #(
   endtask
 
   // A flush frees every data entry and closes every open PSN entry without
-  // a mark, a timeout or an event. Link transmit may drop up to three flits it
-  // has taken, whose PSNs the path then uses again, and PSN_LOW moves to the
-  // PSN the path goes on from in the next cycle. A timeout can have closed a
-  // dropped flit's entry already, which we play with a flush PSN behind
-  // PSN_LOW, and the path then goes on from PSN_LOW.
-  task automatic step_flush();
+  // a mark, a timeout or an event. Link transmit drops the flits it holds,
+  // here up to three new ones taken just before (hold, or a random count
+  // when negative), the path uses their PSNs again, and PSN_LOW moves to the
+  // PSN the path goes on from in the next cycle.
+  task automatic step_flush(input int hold = -1);
     int freed;
-    int back;
     int resume;
-    back = 0;
-    if (coin()) back = coin() ? $urandom_range(0, 3) : $urandom_range(0, Window - 1);
-    if (back > psn_offset(model_next, model_low)) resume = model_low;
-    else resume = (model_next - back) & (PsnSpace - 1);
+    int entry;
+    if (hold < 0) hold = coin() ? $urandom_range(0, 3) : 0;
+    keep_held = 1'b1;
+    for (int f = 0; f < hold && model_room_new(); f++) begin
+      drive_new_flit(entry);
+      next_cycle();
+      clear_inputs();
+    end
+    resume = named_psn();
     flush = 1'b1;
-    flush_psn = `TRO_PSN_W'((model_next - back) & (PsnSpace - 1));
     freed = 0;
     for (int e = 0; e < ENTRIES; e++) if (entry_used[e]) freed++;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -929,6 +1024,8 @@ module replay_buffer_agent #(
     recompute_low();
     count_flushes++;
     next_cycle();
+    held = 0;
+    keep_held = 1'b0;
     check(int'(stat_flush_freed) == freed, $sformatf(
           "flush freed %0d data entries by its count, expected %0d", stat_flush_freed, freed));
     check(next_psn == resume[`TRO_PSN_W-1:0] && psn_low == resume[`TRO_PSN_W-1:0], $sformatf(
@@ -1008,8 +1105,8 @@ module replay_buffer_agent #(
 
   // Nothing in use and no PSN entry open
   task automatic clean_start();
-    step_flush();
-    step_timeout();
+    step_flush(0);
+    step_timeout(0);
   endtask
 
   function automatic logic [RecW-1:0] ack_record_below(input int psn);
@@ -1177,6 +1274,99 @@ module replay_buffer_agent #(
     timer_limit = TimerOff;
   endtask
 
+  // A replay timeout while link transmit still holds the newest flits, then
+  // a flush that drops them. The timeout closes and marks the entries of the
+  // held flits too, but PSN_LOW must never pass the oldest of them, whose
+  // PSN a control flit names, and the path must go on from that PSN after
+  // the flush. The rounds hold one to three flits, take the last one from
+  // two cycles before the expiry to one cycle after it, and in the second
+  // half start the oldest held flit in the flush cycle.
+  task automatic directed_timeout_flush();
+    int limit;
+    int latency;
+    int first;
+    int entry;
+    int expiry;
+    int named;
+    bit low_passed;
+    limit = 32;
+    clean_start();
+
+    // Cycles from the take of a lone flit to its expiry
+    timer_limit = limit[15:0];
+    first = cycle_count;
+    drive_new_flit(entry);
+    next_cycle();
+    clear_inputs();
+    while (seen_timeouts == 0 && cycle_count - first < 4 * limit) begin
+      next_cycle();
+      clear_inputs();
+    end
+    check(seen_timeouts == 1, "a lone flit timed out");
+    timer_limit = TimerOff;
+    latency = timeout_cycle - 1 - first;
+    void'(expire_model(timeout_cycle - 1));
+    settle_and_compare(0, 0, 1, 1, 0);
+    step_flush(0);
+
+    for (int round = 0; round < 24; round++) begin
+      int hold;
+      int offset;
+      hold = 1 + round % 3;
+      offset = (round / 3) % 4 - 2;
+
+      // One flit that goes on the line, then the held ones
+      timer_limit = limit[15:0];
+      first = cycle_count;
+      drive_new_flit(entry);
+      next_cycle();
+      clear_inputs();
+      keep_held = 1'b1;
+      for (int f = 1; f < hold; f++) begin
+        drive_new_flit(entry);
+        next_cycle();
+        clear_inputs();
+      end
+      while (cycle_count < first + latency + offset) begin
+        next_cycle();
+        clear_inputs();
+      end
+      drive_new_flit(entry);
+      next_cycle();
+      clear_inputs();
+      while (seen_timeouts == 0 && cycle_count - first < 4 * limit) begin
+        next_cycle();
+        clear_inputs();
+      end
+      timer_limit = TimerOff;
+      expiry = timeout_cycle - 1;
+      check(seen_timeouts == 1 && expiry == first + latency, $sformatf(
+            "round %0d: %0d timeouts, the expiry %0d cycles after the first take, expected %0d",
+            round, seen_timeouts, expiry - first, latency));
+      if (expire_model(expiry)) count_held_timeouts++;
+
+      // PSN_LOW stays at the oldest held flit
+      named = named_psn();
+      low_passed = 1'b0;
+      repeat (SettleMin) begin
+        next_cycle();
+        clear_inputs();
+        if (psn_offset(named, int'(psn_low)) > psn_offset(model_next, int'(psn_low)))
+          low_passed = 1'b1;
+      end
+      check(!low_passed, $sformatf("round %0d: PSN_LOW passed PSN %0d of a held flit", round,
+                                   named));
+      check(model_low == named, $sformatf("round %0d: model PSN_LOW %0d, held flit %0d", round,
+                                          model_low, named));
+      settle_and_compare(0, 0, 1, 1, 0);
+
+      // The flush drops what is still held and the path goes on from it
+      if (round >= 12) start_oldest();
+      step_flush(0);
+    end
+    timer_limit = TimerOff;
+  endtask
+
   // DR-2: marks made by a path down survive the restart, the data stays
   // readable for other paths meanwhile, and once the path is back its own
   // marks go out on it from PSN 0 and are freed by their ACKs
@@ -1332,7 +1522,7 @@ module replay_buffer_agent #(
         settle_and_compare(0, 0, 0, 0, 0);
       end
       last_seen = last_offered;
-      step_timeout();
+      step_timeout(0);
       expected = next_offer(last_seen);
       for (int e = 0; e < ENTRIES; e++) begin
         if (round == 1 || e < 2 || e == waiting)
@@ -1438,9 +1628,10 @@ module replay_buffer_agent #(
         FirstDirectedSeed + 2: directed_restart_marks();
         FirstDirectedSeed + 3: directed_ack_with_down();
         FirstDirectedSeed + 4: directed_fair_offers();
+        FirstDirectedSeed + 5: directed_timeout_flush();
         default: ;
       endcase
-      if (seed_value >= FirstDirectedSeed && seed_value <= FirstDirectedSeed + 4)
+      if (seed_value >= FirstDirectedSeed && seed_value <= FirstDirectedSeed + 5)
         $display("%s: directed case of seed %0d done at %0t", NAME, seed_value, $time);
     end
     for (int step = 0; step < STEPS; step++) begin
@@ -1470,12 +1661,14 @@ module replay_buffer_agent #(
     check(count_flushes > 0, "flush");
     check(count_timeouts > 0, "timeout");
     check(count_races > 0, "NAK near the timer expiry");
+    check(count_held_timeouts > 0, "timeout while link transmit holds flits");
     $display("%s: psn wraps %0d, gen wraps %0d, dup NAKs %0d, remote NAKs %0d, away marks %0d",
              NAME, count_psn_wraps, count_gen_wraps, count_dup_naks, count_remote_naks,
              count_away_marks);
     $display("%s: read-copy meets %0d, down merges %0d, flushes %0d, timeouts %0d, races %0d",
              NAME, count_read_copy_meets, count_down_merges, count_flushes, count_timeouts,
              count_races);
+    $display("%s: timeouts with held flits %0d", NAME, count_held_timeouts);
     done = 1'b1;
   end
 
