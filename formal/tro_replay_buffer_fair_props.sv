@@ -13,6 +13,7 @@ module tro_replay_buffer_fair_props #(
     input logic path_down,
     input logic flush,
     input logic [`TRO_PSN_W-1:0] flush_psn,
+    input logic start,
 
     // Link transmit: a new flit, a replay of this path's granted request, or
     // a replay of another path's entry
@@ -183,13 +184,44 @@ module tro_replay_buffer_fair_props #(
   m_grant_sent :
   assume property (@(posedge clk) !local_replay || (sent_valid && !sent_new));
 
-  // Link transmit drops at a flush only flits it has taken, so the flush PSN
-  // is less than a window behind the next PSN, and the next PSN itself when a
-  // flit is taken in the flush cycle
+  // Link transmit names the PSN of its oldest flit not on the line by the
+  // end of the cycle, or the next PSN when it holds none. It holds at most
+  // three flits, starts them in the order taken, at most one a cycle
+  // (start), and drops them all at a flush or a restart. A flit taken in the
+  // flush cycle drops nothing, so the flush PSN is then the next PSN. The
+  // buffer records no flit in the two cycles after a restart, and those
+  // count as not taken here.
+  logic [1:0] held_reg;
+  logic [1:0] held_now;
+  logic [1:0] restart_seen_reg;
+  logic recorded;
+
+  assign held_now = held_reg - 2'(start && (held_reg != 2'd0));
+  assign recorded = sent_valid && !restart && (restart_seen_reg == 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 2'd0;
+      restart_seen_reg <= 2'd0;
+    end else begin
+      restart_seen_reg <= {restart_seen_reg[0], restart};
+      if (restart || flush) begin
+        held_reg <= 2'(recorded);
+      end else begin
+        held_reg <= held_now + 2'(recorded);
+      end
+    end
+  end
+
+  m_held_three :
+  assume property (@(posedge clk) !recorded || (held_now != 2'd3));
+
   m_flush_psn :
-  assume property (@(posedge clk) !flush ||
-      ((`TRO_PSN_W'(next_psn - flush_psn) < `TRO_PSN_W'(64)) &&
-       (!sent_valid || (flush_psn == next_psn))));
+  assume property (@(posedge clk) !rst_n ||
+      (flush_psn == next_psn - `TRO_PSN_W'(held_now)));
+
+  m_flush_take :
+  assume property (@(posedge clk) !flush || !recorded || (held_now == 2'd0));
 
   m_remote_replay :
   assume property (@(posedge clk) !sent_valid || sent_new || local_replay ||

@@ -17,6 +17,7 @@ module tro_replay_buffer_props #(
     input logic path_down,
     input logic flush,
     input logic [`TRO_PSN_W-1:0] flush_psn,
+    input logic start,
 
     // ACK records on two link receive ports, the others idle. Each map
     // carries MAP_BITS PSNs from its base, the most a bounded run can send.
@@ -524,13 +525,34 @@ module tro_replay_buffer_props #(
   m_grant_sent :
   assume property (@(posedge clk) !local_replay || (sent_valid && !sent_new));
 
-  // Link transmit drops at a flush only flits it has taken, so the flush PSN
-  // is less than a window behind the next PSN, and the next PSN itself when a
-  // flit is taken in the flush cycle
+  // Link transmit names the PSN of its oldest flit not on the line by the
+  // end of the cycle, or the next PSN when it holds none. It holds at most
+  // three flits, starts them in the order taken, at most one a cycle
+  // (start), and drops them all at a flush or a restart. A flit taken in the
+  // flush cycle drops nothing, so the flush PSN is then the next PSN.
+  logic [1:0] held_reg;
+  logic [1:0] held_now;
+
+  assign held_now = held_reg - 2'(start && (held_reg != 2'd0));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 2'd0;
+    end else if (restart || flush) begin
+      held_reg <= 2'(sent_valid);
+    end else begin
+      held_reg <= held_now + 2'(sent_valid);
+    end
+  end
+
+  m_held_three :
+  assume property (@(posedge clk) !sent_valid || (held_now != 2'd3));
+
   m_flush_psn :
-  assume property (@(posedge clk) !flush ||
-      ((`TRO_PSN_W'(next_psn - flush_psn) < `TRO_PSN_W'(64)) &&
-       (!sent_valid || (flush_psn == next_psn))));
+  assume property (@(posedge clk) !rst_n || (flush_psn == next_psn - PSN_W'(held_now)));
+
+  m_flush_take :
+  assume property (@(posedge clk) !flush || !sent_valid || (held_now == 2'd0));
 
   // Another path's replay carries a reference of that path
   m_remote_replay :
@@ -603,6 +625,25 @@ module tro_replay_buffer_props #(
   a_sent_recorded :
   assert property (@(posedge clk) first_cycle_reg || !rst_n || !sent_before_reg ||
       (next_psn == next_psn_before_reg + 1'b1));
+
+  // PSN_LOW never passes the PSN that link transmit names, and the path goes
+  // on from that PSN after a flush
+  a_psn_low_held :
+  assert property (@(posedge clk) first_cycle_reg || !rst_n || down_recent ||
+      (PSN_W'(flush_psn - psn_low) <= PSN_W'(next_psn - psn_low)));
+
+  logic flush_before_reg;
+  logic [PSN_W-1:0] flush_psn_before_reg;
+
+  always @(posedge clk) begin
+    flush_before_reg <= rst_n && flush && !down_recent;
+    flush_psn_before_reg <= flush_psn;
+  end
+
+  a_flush_resume :
+  assert property (@(posedge clk) first_cycle_reg || !rst_n || !flush_before_reg ||
+      ((psn_low == flush_psn_before_reg) &&
+       (next_psn == flush_psn_before_reg + PSN_W'(sent_before_reg))));
 
   // No duplication: a replay is requested only for a held flit after a mark,
   // with its generation and descriptor
