@@ -781,8 +781,8 @@ bundle. Bundle position p (0 to 3) owns the 4-bit group at word bits 4p to
        field of the word changes
    * - ``PSN_LOW``
      - 30:24
-     - Oldest PSN that the sender still holds open on the path that carries
-       this flit, or its next PSN when none is open
+     - ``PSN_LOW`` of the path that carries this flit at the sender
+       (Replay buffer)
    * - ``INIT``
      - 31
      - The sender is initializing the bundle
@@ -1002,9 +1002,13 @@ going down.
        generation matches and it is the data's current transmission, the
        data entry is marked for replay. The PSN entry closes in any case.
    * - Timeout
-     - A timer per path runs on the oldest open PSN entry and starts again
-       whenever that entry changes. On expiry each open entry of the path is
-       handled as a NAK would handle it, and all of them close.
+     - A timer per path runs while a PSN entry of the path is open and
+       starts again whenever ``PSN_LOW`` moves. On expiry each open entry of
+       the path is handled as a NAK would handle it, and all of them close.
+       That includes the entries of flits that the path's link transmit has
+       taken and not yet started. Such a flit still goes out on its own path
+       and can also be replayed on another, and the receiver discards the
+       copy that arrives second as a duplicate.
    * - Path goes DOWN
      - Handled as a timeout, at once. The marks sit in the data entries, so
        they survive the path's restart.
@@ -1017,9 +1021,14 @@ going down.
      - A data entry freed in one cycle can be taken by a new flit from the
        next cycle on.
    * - ``PSN_LOW``
-     - The oldest open PSN entry of the path, or its next PSN when none is
-       open. It moves on as entries close, which lets the receiver move its
-       base past a flit that was replayed elsewhere.
+     - The oldest PSN that the sender still holds on the path: its oldest
+       open PSN entry or the oldest flit taken for the path and not yet
+       started on the line, whichever is older, or its next PSN when there
+       is neither. A flit whose entry a timeout has closed thus keeps
+       ``PSN_LOW`` at its PSN until it starts, so ``PSN_LOW`` never passes
+       the PSN that a control flit names. It moves on as entries close and
+       flits start, which lets the receiver move its base past a flit that
+       was replayed elsewhere.
 
 A data entry is freed only by an ACK with a matching generation. The one
 exception is a bundle initialization or a bundle timeout, which discards the
@@ -1362,9 +1371,7 @@ PSN of the path's next data flit, and every frame that starts after the
 initialization, up to that data flit, shows ``PSN_LOW`` equal to its PSN. For
 example, a control flit of path 0 shows next PSN 58 while flit 58 waits for
 its payload. The initialization drops flit 58, and the next data flit of
-path 0 carries PSN 58. Only when a replay timeout has already closed the PSN
-entry of such a flit does the numbering go on from ``PSN_LOW`` instead,
-because ``PSN_LOW`` never moves back.
+path 0 carries PSN 58.
 
 A partner that is really reset again keeps requesting until it is answered,
 so the guard only delays a genuine second initialization. An ``INIT`` that

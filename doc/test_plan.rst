@@ -68,8 +68,10 @@ planned, and its status changes as the tests land.
      - runs
      - Full-size and 4-entry units against a model of the specification's
        rules: ACK, NAK, timeout and path-down orders, events between paths,
-       flush, reads meeting copies, reset in mid-traffic, and the order of
-       replay offers while lower entries are marked again (seed 8)
+       flush, reads meeting copies, reset in mid-traffic, the order of
+       replay offers while lower entries are marked again (seed 8), and a
+       replay timeout while link transmit holds flits, followed by a flush
+       that drops them (seed 9)
    * - Flit store bench (``flit_store``)
      - runs
      - Classification at the window edges, a group held full, wrap,
@@ -251,9 +253,11 @@ Unit tests
    * - Replay buffer
      - ACK, NAK and timeout on one entry, merged records in one cycle,
        generation mismatch, replay on another path, marks across a restart,
-       an entry waiting while the entries offered before it are NAKed again
-     - ``replay_buffer_cg``: ``dup_naks`` (two NAK records in one cycle)
-       and ``down_merges`` (records merged with a path down). Gap: the
+       an entry waiting while the entries offered before it are NAKed again,
+       a timeout while link transmit holds flits
+     - ``replay_buffer_cg``: ``dup_naks`` (two NAK records in one cycle),
+       ``down_merges`` (records merged with a path down) and
+       ``held_timeouts`` (a timeout while link transmit holds flits). Gap: the
        other event pairs in one cycle and the last PSN entry kept for
        replay have no bin.
    * - Flit store
@@ -1108,7 +1112,8 @@ two replay buffer agents, for example) are summed.
      - PSN and generation wraps, duplicate NAK records in one cycle, NAK of
        an entry replayed here, mark event for an entry replayed elsewhere,
        a read meeting copies, records merged with path down, flush,
-       timeout, NAK near the timer expiry (10)
+       timeout, NAK near the timer expiry, timeout closing the entry of a
+       flit that link transmit holds (11)
      - none (summed over the full-size and the 4-entry agent)
    * - ``commit_cg`` (``flit_store``)
      - Outcome of each kept commit (4), distance from the next release at
@@ -1393,6 +1398,14 @@ to 2 fails at step 7, so the lag of 3 is reached within the bounded depth.
    * - ``a_sent_recorded``
      - A flit taken outside a restart gets the next PSN
      - Bounded, depth 12
+   * - ``a_psn_low_held``
+     - ``PSN_LOW`` never passes ``flush_psn``, the PSN of link transmit's
+       oldest flit not yet started
+     - Bounded, depth 11
+   * - ``a_flush_resume``
+     - After a flush, ``PSN_LOW`` and the next PSN are the flush PSN (the
+       next PSN one more with a flit taken in the flush cycle)
+     - Bounded, depth 11
    * - ``a_mark_lag``
      - A mark that the ports have made shows in the data entry within 3
        cycles, unless the flit is ACKed or requested first
@@ -1424,9 +1437,12 @@ The proof assumes the following of its environment:
   more than a run of depth 12 can send. The other six ports and the RAM
   traffic are idle or free.
 - The replay timer limit is 6 cycles, so timeouts fall within the depth.
-- At a flush, the PSN the path goes on from is free up to 63 behind the
-  next PSN, and is the next PSN when a flit is taken in the flush cycle.
-  The offer proof below takes the same rule.
+- ``flush_psn`` is the PSN of link transmit's oldest flit not yet started,
+  or the next PSN when it holds none. Link transmit holds at most three
+  flits, starts at most one a cycle, in the order taken, at a free choice
+  of cycle, and drops them all at a flush or a restart. A flit taken in the
+  flush cycle drops nothing, so ``flush_psn`` is then the next PSN. The
+  offer proof below takes the same rule.
 
 The offer proof (``tro_replay_buffer_fair``) takes the same buffer at 4
 data entries with no ACK records, free mark and ACK events from two other

@@ -183,7 +183,7 @@ Link transmit takes a new flit (``s_desc``) or a replay (``s_replay_ref`` and ``
 
 A new flit's payload is read from the flit store and copied into the replay RAM as its beats arrive (``m_copy_*``, beat 0 to 5 of the entry). A store read that has been granted runs to its end and its copy lands even when the path restarts, because the flit is already recorded. A replay's payload is read over the replay data bus: ``m_rbus_req`` with the reference is held until ``m_rbus_grant``, and then six beats follow in order with ``m_rbus_valid``, with gaps allowed. Link transmit starts a replay's frame only when all six beats are in, and a new flit's frame as soon as payload word 0 is in. A flit that is taken but not ready when a block boundary comes is preceded by a control flit.
 
-``flush`` is the path's ``path_flush``. In that cycle link transmit takes nothing, and it drops every flit it holds except a data frame that has started, or starts in that cycle. A dropped flit is not sent. Its store read still runs to the end, with the words discarded and still copied into the replay RAM, because the store frees the slot of a taken flit only when it has been read. A replay read already requested runs to its grant and its words are discarded, and a queued one is dropped. New flits are taken again once these reads have ended. In the flush cycle link transmit also gives the replay buffer ``flush_psn``, the PSN of the first flit it drops. That is the PSN of its oldest flit that has not started by the end of the flush cycle, or ``next_psn`` when there is none. It depends on whether a data frame starts in that cycle, so it is formed late in the cycle.
+``flush`` is the path's ``path_flush``. In that cycle link transmit takes nothing, and it drops every flit it holds except a data frame that has started, or starts in that cycle. A dropped flit is not sent. Its store read still runs to the end, with the words discarded and still copied into the replay RAM, because the store frees the slot of a taken flit only when it has been read. A replay read already requested runs to its grant and its words are discarded, and a queued one is dropped. New flits are taken again once these reads have ended. In every cycle link transmit gives the replay buffer ``flush_psn``, the PSN of its oldest flit that has not started by the end of the cycle, or ``next_psn`` when there is none. It is the PSN that a control flit starting then would name, and in a flush cycle the PSN of the first flit dropped. It depends on whether a data frame starts in that cycle, so it is formed late in the cycle, and the replay buffer registers it before use.
 
 The replay buffer owns the path's data RAM. Copies are written in the cycle they arrive. A read for any path (``s_rd_*``) is granted with a one-cycle pulse, one at a time, and its six beats are returned in order in cycles in which no copy writes.
 
@@ -195,7 +195,9 @@ The free report port gives one report a cycle, lowest entry first. An entry that
 
 A ``path_flush`` also closes every open PSN entry of the path, without a mark, a timeout count or an event to another path, and drops the data-entry events still owed. The flush frees every data entry of the bundle's paths, so nothing is left for those PSN entries to free or mark. If they stayed open, a data entry could be freed and reused until its 2-bit generation wrapped while such an entry was still open, and that entry's late ACK would free a live flit. The ACK records that arrive in the flush cycle are dropped too, because they were checked against the old window and could close an entry whose PSN is given again after the flush.
 
-The path then goes on from ``flush_psn``, and ``next_psn`` and ``PSN_LOW`` both show it from the cycle after the flush, so every frame that starts after the flush shows ``PSN_LOW`` equal to its next PSN. The flits that link transmit drops were never on the line, so their PSNs are given again, and a control flit that named the first of them still names the PSN of the path's next data flit. For example, while flit 71 waits for its payload, a control flit shows next PSN 71. A flush then drops flit 71, and the next flit taken gets PSN 71. The partner's receive window moves past the closed PSNs as it does after a replay on another path. A timeout can close the entries of flits that link transmit still holds and move ``PSN_LOW`` past ``flush_psn``. The path then goes on from ``PSN_LOW`` instead, because ``PSN_LOW`` never moves back: a partner whose base had passed a PSN that is given again would take the new flit as acknowledged. ``flush_psn`` is less than 64 behind ``next_psn``, because link transmit holds at most three flits. A flit taken in the flush cycle keeps its PSN entry, and ``flush_psn`` is then ``next_psn``.
+The path then goes on from ``flush_psn``, and ``next_psn`` and ``PSN_LOW`` both show it from the cycle after the flush, so every frame that starts after the flush shows ``PSN_LOW`` equal to its next PSN. The flits that link transmit drops were never on the line, so their PSNs are given again, and a control flit that named the first of them still names the PSN of the path's next data flit. For example, while flit 71 waits for its payload, a control flit shows next PSN 71. A flush then drops flit 71, and the next flit taken gets PSN 71. The partner's receive window moves past the closed PSNs as it does after a replay on another path. A flit taken in the flush cycle keeps its PSN entry, and ``flush_psn`` is then ``next_psn``.
+
+``PSN_LOW`` never passes ``flush_psn``, so it never moves back at a flush. A timeout or path down closes the entries of the flits that link transmit holds as well, but the PSN_LOW search keeps the slot of ``flush_psn`` as if it were open while link transmit holds a flit (``flush_psn`` differs from ``next_psn``). The search takes ``flush_psn`` registered, a cycle late, which leaves no gap, because a flit that link transmit holds first in cycle t was taken in cycle t - 1 and its entry is still open in cycle t. ``flush_psn`` is at most three behind ``next_psn``, because link transmit holds at most three flits, so the slot is never that of ``next_psn``. A flush or restart drops the held flits, and the slot is not kept past either. For example, flits 80 to 82 are on the line and flit 83 waits for its payload when the replay timer expires. Entries 80 to 83 close and their data entries are marked, and ``PSN_LOW`` moves to 83, not 84, until flit 83 starts or a flush drops it.
 
 ``room_new`` is high when a data entry is free and at least two PSN entries are free. A data entry whose read for another path is granted in that cycle does not count as free. ``room_replay`` is high when a PSN entry is free. Both are formed late in the cycle, from ``next_psn``, so the multipath scheduler registers them (below). ``window_empty`` is high when no PSN entry is open, and ``entries_free`` when no data entry is in use.
 
