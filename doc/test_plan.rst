@@ -776,6 +776,25 @@ RTL, seed 81 fails that assertion at each of its six initializations, with
        least the expected number decoded (below), ``ESC_REFUSED``
        unchanged, and each partner's NAKs equal to its bundle's lost
        copies. The scoreboard covers the replays of lost copies.
+   * - 118
+     - ``release_timeout_flush``
+     - Bundle 0 on paths 0 and 1 and bundle 1 on paths 2 and 3, clean lines
+       with 5% input gaps on paths 0 and 1, traffic across the block at
+       about 0.075 flits a cycle per VC each way, and ``REPLAY_TIMEOUT`` at
+       300. In each of 40 rounds partner 0's headers carry only position
+       1's record and its control flits on both paths have a bad CRC, so
+       path 0's replay timer expires. Partner 0 then requests an
+       initialization timed from link transmit's ``PSN_LOW`` so that the
+       flush comes 2 cycles before to 7 cycles after the expiry, and its
+       control flits get through again. Checks: in every round path 0's
+       frames keep the PSN order across the flush and the first data flit
+       after it carries the PSN named last; the partner model's PSN rules;
+       the scoreboard with the initializations' discards allowed; at least
+       one round with control flits naming N up to the flush, no data flit
+       N started, and ``TIMEOUT`` of path 0 rising between a read after
+       the first of them and a read ended by the flush; and at least one
+       round in which flit N was taken before the expiry and dropped by the
+       flush. Both counts are printed.
    * - 119
      - ``release_escalation_load``
      - Bundles 0 and 1 on paths 0 and 1 and on paths 2 and 3 with full
@@ -827,11 +846,13 @@ and Bundle initialization exchange). A data flit takes the path's next PSN
 and a control flit names it, in its header and in ``NEXT_PSN`` alike. So
 after a control flit that names PSN n, the next frame of the path must
 show n, and no frame may show a PSN older than the one after the last data
-flit. A frame that shows a newer PSN passes over PSNs that were never sent.
-The check allows that, but the frame's ``PSN_LOW`` must not hold such a PSN
-open and the partner must never be about to NAK one.
-From a control flit with ``INIT_ACK`` until the path's next data flit, every
-frame must show ``PSN_LOW`` equal to its next PSN, because the
+flit. A frame that shows a newer PSN passes over PSNs that were never sent,
+which the check reports as an error, since a flit dropped before it started
+gives its PSN to the path's next data flit. After one, no ``PSN_LOW`` may
+hold a passed-over PSN open and the partner must never be about to NAK one.
+From the first control flit with ``INIT_ACK`` of a run until the path's
+next data flit, every frame must show ``PSN_LOW`` equal to its next PSN,
+because the
 initialization closed every open PSN entry of the bundle's paths. The
 tracking starts again after any block that the partner could not decode or
 did not hear, on a lock loss, on a new epoch and on every restart flit,
