@@ -160,7 +160,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested.
 - The partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would.
 - The specification's rule for a missing record leaves out a path in STANDBY (design review, LF-4), which the unit interfaces cover.
-- A replay timeout also closes the PSN entries of flits that link transmit has taken and not yet sent. If an initialization or timeout then drops such a flit, the path goes on from `PSN_LOW`, past the PSN that its control flits showed, because `PSN_LOW` must never move back (interface specification, Bundle initialization exchange). The partner's window passes the skipped PSNs, so nothing is NAKed or lost, but link transmit's checker (`a_psn_line`) would fail there. The case was found by reasoning, and no test reaches it.
 - A follower that applies a park intent while its load is high does not drain when its load falls later, because the leader's word is unchanged. The leader cancels after `DRAIN_LIMIT` and tries again, and the closure tests wait for two quiet load windows before they withhold words for this reason.
 - The path manager's ACK event that ends a run of replay timeouts is approximate. An acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
@@ -182,6 +181,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The protocol models run to exhaustion only at small sizes, order the link-state word changes more strictly than the specification, check no bounded progress, and count the change counter modulo 4 in the message model (protocol models document).
 - The partner model's check of missing records learns a path's state from its power request, skips the first 400 cycles after a path powers down and cannot see the accept of a woken path. Its credit check reads the partner's own count, which is at most the store's, so a breach that never reaches the partner is not seen.
 - The partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the `PSN_LOW` values of the last 384 to 512 cycles), so it catches less than it could.
+- `top_link` seed 117 waits for the queue to go idle as soon as the damaged blocks reach the block's port, before their verdicts, so `PENDING` can still read 0 there, and only its 600-cycle settle keeps the count check after the escalations. Seed 119 waits for the `ESCALATED` counts first.
 - The soft-path tests run at the line rate of 77.9% valid beats, because with every beat valid all 16 escalations of the overflow test overflow. The soft patterns in `dv/tests/cases` were checked against the model on the model's frames, not on the bench's, and the block's counters confirm each outcome at run time.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, `tro_crc32_*` and `tro_ram_sp_tile`) are not measured by `make coverage`. The `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97 and 99 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
