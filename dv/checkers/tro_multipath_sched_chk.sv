@@ -41,7 +41,10 @@ module tro_multipath_sched_chk #(
     input logic [PATHS-1:0]                  replay_pick,
     input logic [PATHS-1:0]                  pick_target,
     input logic [PATHS-1:0]                  due_reg,
-    input logic [ScoreW:0]                   score_gain   [PATHS]
+    input logic [ScoreW:0]                   score_gain   [PATHS],
+    input logic [ScoreW-1:0]                 score_reg    [PATHS],
+    input logic [PATHS*PATHS-1:0]            score_beats,
+    input logic                              offer_taken
 );
 
   localparam int BundleW = `TRO_BUNDLE_ID_W;
@@ -235,6 +238,13 @@ module tro_multipath_sched_chk #(
     end
   end
 
+  // The holding registers and the scores count a grant as gone whenever a
+  // bundle is on the bus, which holds only if one of its paths takes it
+  a_offer_counted :
+  assert property (@(posedge clk) rst_n |-> offer_taken == (|(m_desc_valid & m_desc_ready)))
+  else $error("tro_multipath_sched: grant counted as gone %b, flit taken %b", offer_taken,
+      |(m_desc_valid & m_desc_ready));
+
   // A bundle in which a path became usable or stopped being usable in this
   // cycle shows no grant
   logic [PATHS-1:0] usable_held;
@@ -251,6 +261,35 @@ module tro_multipath_sched_chk #(
       end
     end
   end
+
+  // The score order that the pick reads is formed a cycle ahead. It must
+  // equal the order of the present scores, the higher score first and ties
+  // to the lower path, for every pair of paths that were usable and took no
+  // new flit in the previous cycle. Every pair that a pick can use is one.
+  logic [PATHS-1:0] desc_taken_q;
+  logic [PATHS-1:0] order_known;
+  logic order_ok;
+
+  always @(posedge clk) desc_taken_q <= rst_n ? (m_desc_valid & m_desc_ready) : '0;
+
+  assign order_known = usable_held & ~desc_taken_q;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int p = 0; p < PATHS; p++) begin
+      for (int o = 0; o < PATHS; o++) begin
+        if (o != p && order_known[p] && order_known[o]) begin
+          if (score_beats[p*PATHS+o] != (($signed(score_reg[p]) > $signed(score_reg[o]))
+              || (score_reg[p] == score_reg[o] && p < o)))
+            order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_order_ahead :
+  assert property (@(posedge clk) rst_n |-> order_ok)
+  else $error("tro_multipath_sched: score order %h does not match the scores", score_beats);
 
   a_desc_steady :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & usable_moved) == '0)
@@ -399,5 +438,8 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .replay_pick    (replay_pick),
     .pick_target    (pick_target),
     .due_reg        (due_reg),
-    .score_gain     (score_gain)
+    .score_gain     (score_gain),
+    .score_reg      (score_reg),
+    .score_beats    (score_beats),
+    .offer_taken    (offer_taken)
 );

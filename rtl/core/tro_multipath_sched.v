@@ -62,7 +62,6 @@ module tro_multipath_sched #(
   localparam HEALTH_W = `TRO_HEALTH_W;
   localparam POSITION_W = `TRO_POSITION_W;
   localparam PSTATE_W = `TRO_PSTATE_W;
-  localparam RANK_W = 1 + HEALTH_W + POSITION_W;
 
   // Before the first replay position 0 of a bundle comes first
   localparam [POSITION_W-1:0] LAST_POSITION_RESET = {POSITION_W{1'b1}};
@@ -143,8 +142,11 @@ module tro_multipath_sched #(
   reg [POSITION_W-1:0] last_position_reg[0:BUNDLES-1];
 
   // Replay rank of every path: DEGRADED after ACTIVE, then the health
-  // figure, then the round-robin distance from the bundle's last replay
-  reg [RANK_W-1:0] rank[0:PATHS-1];
+  // figure, then the round-robin distance from the bundle's last replay.
+  // The distance goes through the path map and arrives last, so it is
+  // compared apart from the head of the rank and only breaks its ties.
+  reg [HEALTH_W:0] rank_head[0:PATHS-1];
+  reg [POSITION_W-1:0] distance[0:PATHS-1];
 
   always @* begin : replay_rank
     integer                  p;
@@ -154,7 +156,8 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       position = path_position[p*POSITION_W+:POSITION_W];
       degraded = (path_state[p*PSTATE_W+:PSTATE_W] == `TRO_PSTATE_DEGRADED);
-      rank[p]  = {degraded, health_reg[p], position - last_position_reg[path_bundle[p]] - 1'b1};
+      rank_head[p] = {degraded, health_reg[p]};
+      distance[p] = position - last_position_reg[path_bundle[p]] - 1'b1;
     end
   end
 
@@ -169,10 +172,12 @@ module tro_multipath_sched #(
       for (other = 0; other < PATHS; other = other + 1) begin
         if (other == p) begin
           rank_beats[p*PATHS+other] = 1'b1;
-        end else if (rank[p] == rank[other]) begin
-          rank_beats[p*PATHS+other] = (p < other);
+        end else if (rank_head[p] != rank_head[other]) begin
+          rank_beats[p*PATHS+other] = (rank_head[p] < rank_head[other]);
+        end else if (distance[p] != distance[other]) begin
+          rank_beats[p*PATHS+other] = (distance[p] < distance[other]);
         end else begin
-          rank_beats[p*PATHS+other] = (rank[p] < rank[other]);
+          rank_beats[p*PATHS+other] = (p < other);
         end
       end
     end
@@ -549,9 +554,11 @@ module tro_multipath_sched #(
 
   // Offer data. The held grants are put in bus order from registers, and
   // the readiness, which comes late, steers only a short chain of selects
-  // from the last place to the first. With nothing ready the bus shows the
-  // last place's grant, which no path takes.
+  // from the last place to the first. The readiness of a place is taken
+  // straight from the open paths of the bundle there, in one OR. With
+  // nothing ready the bus shows the last place's grant, which no path takes.
   reg [ DESC_W-1:0] place_desc  [0:BUNDLES-1];
+  reg [  PATHS-1:0] place_paths [0:BUNDLES-1];
   reg [BUNDLES-1:0] place_ready;
   reg [ DESC_W-1:0] select_desc;
 
@@ -563,7 +570,7 @@ module tro_multipath_sched #(
 
     for (k = 0; k < BUNDLES; k = k + 1) begin
       place_desc[k]  = {DESC_W{1'b0}};
-      place_ready[k] = 1'b0;
+      place_paths[k] = {PATHS{1'b0}};
     end
     for (b = 0; b < BUNDLES; b = b + 1) begin
       place = 0;
@@ -574,10 +581,15 @@ module tro_multipath_sched #(
       end
       for (k = 0; k < BUNDLES; k = k + 1) begin
         if (place == k) begin
-          place_desc[k]  = place_desc[k] | hold_desc_reg[b];
-          place_ready[k] = place_ready[k] | hold_ready[b];
+          place_desc[k] = place_desc[k] | hold_desc_reg[b];
+          if (hold_valid_reg[b] && !bundle_init[b] && bundle_steady[b]) begin
+            place_paths[k] = place_paths[k] | bundle_paths[b];
+          end
         end
       end
+    end
+    for (k = 0; k < BUNDLES; k = k + 1) begin
+      place_ready[k] = |(place_paths[k] & path_open);
     end
     select_desc = place_desc[BUNDLES-1];
     for (k = BUNDLES - 2; k >= 0; k = k - 1) begin
@@ -613,19 +625,40 @@ module tro_multipath_sched #(
   reg [      SUM_W-1:0] total       [0:BUNDLES-1];
   reg [PATHS*PATHS-1:0] score_beats;
 
+  // Score order of every pair of paths, from registers so that the pick
+  // does not wait on the compares. The higher score wins, ties to the lower
+  // path, and only pairs with the lower path first are kept. The order is
+  // compared a cycle ahead for each way the two scores can move, and the
+  // moves of the last cycle pick one.
+  localparam PAIRS = PATHS * (PATHS - 1) / 2;
+
+  // Order with no move, with the bundle of the pair's first path moved,
+  // and with the bundle of its second path moved
+  reg [PAIRS-1:0] order_still_reg;
+  reg [PAIRS-1:0] order_first_reg;
+  reg [PAIRS-1:0] order_second_reg;
+  reg [PATHS-1:0] moved_reg;
+
   always @* begin : score_order
     integer p;
     integer other;
+    integer pair;
+    reg     ahead;
 
+    pair = 0;
     for (p = 0; p < PATHS; p = p + 1) begin
-      for (other = 0; other < PATHS; other = other + 1) begin
-        if (other == p) begin
-          score_beats[p*PATHS+other] = 1'b1;
-        end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
-          score_beats[p*PATHS+other] = (p < other);
+      score_beats[p*PATHS+p] = 1'b1;
+      for (other = p + 1; other < PATHS; other = other + 1) begin
+        if (moved_reg[p]) begin
+          ahead = order_first_reg[pair];
+        end else if (moved_reg[other]) begin
+          ahead = order_second_reg[pair];
         end else begin
-          score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
+          ahead = order_still_reg[pair];
         end
+        score_beats[p*PATHS+other] = ahead;
+        score_beats[other*PATHS+p] = !ahead;
+        pair = pair + 1;
       end
     end
   end
@@ -698,7 +731,11 @@ module tro_multipath_sched #(
   assign m_desc_valid = pick & select_paths & {PATHS{rst_n}};
   assign m_desc = select_desc;
 
-  wire               offer_taken = |(m_desc_valid & m_desc_ready);
+  // The bundle on the bus has an open path, and the open path with the
+  // highest score is offered the grant and takes it. We therefore count the
+  // grant as gone whenever a bundle is on the bus, which keeps the pick off
+  // the holding registers and the score moves.
+  wire               offer_taken = rst_n && (|offer_select);
   wire [BUNDLES-1:0] hold_go = offer_select & {BUNDLES{offer_taken}};
 
   // Holding registers after this cycle
@@ -750,6 +787,47 @@ module tro_multipath_sched #(
     end
   end
 
+  // Order of the next scores, for each way they can move. A moving path is
+  // taken with its gain even when it is picked and loses the total, and a
+  // path that stops being usable with its score as it was. Neither can be
+  // in the next cycle's round, the picked one because it has just taken a
+  // flit, so no pick uses their pairs then, and the pairs are compared
+  // again from the new scores.
+  reg [SCORE_W-1:0] score_up   [0:PATHS-1];
+  reg [SCORE_W-1:0] score_round[0:PATHS-1];
+
+  always @* begin : order_step
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_up[p] = score_clamp(score_gain[p]);
+      score_round[p] = round_room[p] ? score_up[p] : score_reg[p];
+    end
+  end
+
+  // Only one bundle moves in a cycle, so two paths of different bundles
+  // never move together
+  always @(posedge clk) begin : order_ahead
+    integer p;
+    integer other;
+    integer pair;
+
+    pair = 0;
+    for (p = 0; p < PATHS; p = p + 1) begin
+      for (other = p + 1; other < PATHS; other = other + 1) begin
+        order_still_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_reg[other]));
+        if (same_bundle[p*PATHS+other]) begin
+          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_round[other]));
+        end else begin
+          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_reg[other]));
+        end
+        order_second_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_round[other]));
+        pair = pair + 1;
+      end
+    end
+    moved_reg <= score_move;
+  end
+
   always @(posedge clk) begin : score_update
     integer p;
 
@@ -758,7 +836,7 @@ module tro_multipath_sched #(
         score_reg[p] <= {SCORE_W{1'b0}};
         due_reg[p]   <= 1'b1;
       end else if (score_move[p] && round_room[p]) begin
-        score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+        score_reg[p] <= pick[p] ? score_clamp(score_lose[p]) : score_up[p];
         due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
       end else begin
         due_reg[p] <= due_hold[p];
