@@ -448,28 +448,6 @@ module tro_path_manager #(
       wire wake_call = wake_all[bundle] || (wake_req[gp] && !bundle_waking[bundle])
                 || wake_one[gp] || (standby && !view_index_park);
 
-      // Records for the path: path q's record at this path's position,
-      // where q is of this path's bundle. The choice is decoded from the
-      // configuration into a register of its own for every q, like the
-      // registered copies above, so that no select drives the records of
-      // all paths.
-      reg [PATHS*`TRO_POSITIONS-1:0] record_pick_reg;
-      integer pick_q;
-      integer pick_k;
-      always @(posedge clk) begin
-        for (pick_q = 0; pick_q < PATHS; pick_q = pick_q + 1) begin
-          for (pick_k = 0; pick_k < `TRO_POSITIONS; pick_k = pick_k + 1) begin
-            if (!rst_n) begin
-              record_pick_reg[pick_q*`TRO_POSITIONS+pick_k] <= (pick_k == 0);
-            end else begin
-              record_pick_reg[pick_q*`TRO_POSITIONS+pick_k] <=
-                  (cfg_position == pick_k[`TRO_POSITION_W-1:0])
-                  && (cfg_path_bundle[pick_q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == cfg_bundle);
-            end
-          end
-        end
-      end
-
       // ACK seen for the path: a record of the current epoch whose base
       // is newer than the last base seen, while a PSN entry is open.
       // The last base follows every record, older ones too, because a
@@ -497,16 +475,15 @@ module tro_path_manager #(
         record_valid = 1'b0;
         record = {REC_W{1'b0}};
         for (q = PATHS - 1; q >= 0; q = q - 1) begin
-          record_valid = 1'b0;
-          record = {REC_W{1'b0}};
           for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
-            if (record_pick_reg[q*`TRO_POSITIONS+k]) begin
-              record_valid = record_valid | ack_valid[q*`TRO_POSITIONS+k];
-              record = record | ack_rec[(q*`TRO_POSITIONS+k)*REC_W+:REC_W];
+            if (position == k[`TRO_POSITION_W-1:0]) begin
+              record_valid = ack_valid[q*`TRO_POSITIONS+k];
+              record = ack_rec[(q*`TRO_POSITIONS+k)*REC_W+:REC_W];
             end
           end
           record_distance = record[`TRO_REC_BASE] - acked_base_reg;
           if (record_valid
+                        && path_bundle_reg[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
                         && record[`TRO_REC_EPOCH] == tx_epoch_now
                         && record_distance != {PSN_W{1'b0}}) begin
             record_moved = 1'b1;
