@@ -44,7 +44,9 @@ module tro_multipath_sched_chk #(
     input logic [ScoreW:0]                   score_gain   [PATHS],
     input logic [ScoreW-1:0]                 score_reg    [PATHS],
     input logic [PATHS*PATHS-1:0]            score_beats,
-    input logic                              offer_taken
+    input logic                              offer_taken,
+    input logic [BUNDLES*BUNDLES-1:0]        bus_ahead_reg,
+    input logic [BUNDLES*BUNDLES-1:0]        place_reg
 );
 
   localparam int BundleW = `TRO_BUNDLE_ID_W;
@@ -245,6 +247,30 @@ module tro_multipath_sched_chk #(
   else $error("tro_multipath_sched: grant counted as gone %b, flit taken %b", offer_taken,
       |(m_desc_valid & m_desc_ready));
 
+  // The bus order is kept twice, as which bundle is ahead of which and as
+  // the place of every bundle. Both must give the same strict order.
+  logic bus_order_ok;
+
+  always_comb begin
+    bus_order_ok = 1'b1;
+    for (int b = 0; b < BUNDLES; b++) begin
+      int ahead;
+      ahead = 0;
+      for (int a = 0; a < BUNDLES; a++) begin
+        if (bus_ahead_reg[a*BUNDLES+b]) ahead++;
+        if (a != b && bus_ahead_reg[a*BUNDLES+b] == bus_ahead_reg[b*BUNDLES+a]) bus_order_ok = 1'b0;
+      end
+      if (bus_ahead_reg[b*BUNDLES+b]) bus_order_ok = 1'b0;
+      for (int k = 0; k < BUNDLES; k++) begin
+        if (place_reg[k*BUNDLES+b] != (k == ahead)) bus_order_ok = 1'b0;
+      end
+    end
+  end
+
+  a_bus_order :
+  assert property (@(posedge clk) rst_n |-> bus_order_ok)
+  else $error("tro_multipath_sched: bus order %b and places %b disagree", bus_ahead_reg, place_reg);
+
   // A bundle in which a path became usable or stopped being usable in this
   // cycle shows no grant
   logic [PATHS-1:0] usable_held;
@@ -441,5 +467,7 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .score_gain     (score_gain),
     .score_reg      (score_reg),
     .score_beats    (score_beats),
-    .offer_taken    (offer_taken)
+    .offer_taken    (offer_taken),
+    .bus_ahead_reg  (bus_ahead_reg),
+    .place_reg      (place_reg)
 );

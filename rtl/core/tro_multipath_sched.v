@@ -500,8 +500,11 @@ module tro_multipath_sched #(
   reg [BUNDLES-1:0] spare_valid_reg;
   reg [ DESC_W-1:0] spare_desc_reg  [0:BUNDLES-1];
 
-  // Round-robin priority of the shared offer bus
-  reg [BUNDLES-1:0] offer_mask_reg;
+  // Round-robin order of the shared offer bus, kept as registers: which
+  // bundle is ahead of which ([a*BUNDLES+b] when a is ahead of b), and the
+  // place of every bundle in that order ([k*BUNDLES+b] when b is at place k)
+  reg [BUNDLES*BUNDLES-1:0] bus_ahead_reg;
+  reg [BUNDLES*BUNDLES-1:0] place_reg;
 
   // A held grant is dropped in the cycle its bundle is initialized or
   // flushed, so it is neither offered nor taken then
@@ -516,12 +519,10 @@ module tro_multipath_sched #(
     end
   end
 
-  // Bus order: a bundle in the round-robin mask goes ahead of one outside
-  // it, and the lower bundle goes first among alike ones. The order comes
-  // from registers, so an offer waits on the bundles ahead of it in one
-  // flat OR and not on a chain of priority.
-  reg [BUNDLES*BUNDLES-1:0] bus_ahead;
-  reg [        BUNDLES-1:0] offer_select;
+  // The order comes from registers, so an offer waits on the bundles ahead
+  // of it in one flat OR and not on a chain of priority
+  wire [BUNDLES*BUNDLES-1:0] bus_ahead = bus_ahead_reg;
+  reg  [        BUNDLES-1:0] offer_select;
 
   always @* begin : offer_order
     integer a;
@@ -530,8 +531,6 @@ module tro_multipath_sched #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       offer_select[b] = hold_ready[b];
       for (a = 0; a < BUNDLES; a = a + 1) begin
-        bus_ahead[a*BUNDLES+b] = (offer_mask_reg[a] && !offer_mask_reg[b])
-                || ((offer_mask_reg[a] == offer_mask_reg[b]) && (a < b));
         if (bus_ahead[a*BUNDLES+b] && hold_ready[a]) begin
           offer_select[b] = 1'b0;
         end
@@ -563,24 +562,16 @@ module tro_multipath_sched #(
   reg [ DESC_W-1:0] select_desc;
 
   always @* begin : offer_data
-    integer a;
     integer b;
     integer k;
-    integer place;
 
     for (k = 0; k < BUNDLES; k = k + 1) begin
       place_desc[k]  = {DESC_W{1'b0}};
       place_paths[k] = {PATHS{1'b0}};
     end
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      place = 0;
-      for (a = 0; a < BUNDLES; a = a + 1) begin
-        if (bus_ahead[a*BUNDLES+b]) begin
-          place = place + 1;
-        end
-      end
       for (k = 0; k < BUNDLES; k = k + 1) begin
-        if (place == k) begin
+        if (place_reg[k*BUNDLES+b]) begin
           place_desc[k] = place_desc[k] | hold_desc_reg[b];
           if (hold_valid_reg[b] && !bundle_init[b] && bundle_steady[b]) begin
             place_paths[k] = place_paths[k] | bundle_paths[b];
@@ -887,11 +878,38 @@ module tro_multipath_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  // After a grant goes, the bundles above it come first in rising order,
+  // then those below it, and it comes last. Bundle b is then at place
+  // b - s - 1 modulo BUNDLES, where s is the bundle that went.
+  always @(posedge clk) begin : bus_order
+    integer a;
+    integer b;
+    integer k;
+    integer went;
+
     if (!rst_n) begin
-      offer_mask_reg <= {BUNDLES{1'b1}};
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+          bus_ahead_reg[a*BUNDLES+b] <= (a < b);
+          place_reg[a*BUNDLES+b] <= (a == b);
+        end
+      end
     end else if (offer_taken) begin
-      offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
+      for (went = 0; went < BUNDLES; went = went + 1) begin
+        if (offer_select[went]) begin
+          for (a = 0; a < BUNDLES; a = a + 1) begin
+            for (b = 0; b < BUNDLES; b = b + 1) begin
+              bus_ahead_reg[a*BUNDLES+b] <= ((a - went - 1 + BUNDLES) % BUNDLES)
+                  < ((b - went - 1 + BUNDLES) % BUNDLES);
+            end
+          end
+          for (k = 0; k < BUNDLES; k = k + 1) begin
+            for (b = 0; b < BUNDLES; b = b + 1) begin
+              place_reg[k*BUNDLES+b] <= (k == (b - went - 1 + BUNDLES) % BUNDLES);
+            end
+          end
+        end
+      end
     end
   end
 
