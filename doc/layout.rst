@@ -678,11 +678,11 @@ clock for both corners, are replaced by these.
      - pass
    * - ``tro_multipath_sched``
      - whole
-     - 6,805, 7,884 (132)
+     - 7,976, 9,147 (145)
      - 0
-     - 948, 44%
-     - 101.0, 410.7
-     - 11.7, 10.7
+     - 1,118, 44%
+     - 91.2, 402.8
+     - 11.1, 11.7
      - 0
      - equivalent
      - pass
@@ -846,7 +846,7 @@ counts below are those of synthesis at full size.
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
-     - 6,805 to 32,258 cells
+     - 7,976 to 32,258 cells
    * - ``tro_csr``
      - ``PATHS=2 BUNDLES=1``
      - 41,349 cells at full size
