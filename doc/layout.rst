@@ -304,7 +304,7 @@ counts below are those of synthesis at full size.
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
-     - 6,805 to 32,258 cells
+     - 7,976 to 32,258 cells
    * - ``tro_csr``
      - ``PATHS=2 BUNDLES=1``
      - 41,349 cells at full size
@@ -492,11 +492,11 @@ given in the README (Timing at 533 MHz).
      - 141.0
    * - ``tro_replay_buffer``
      - Replay buffer
-     - 34,249
+     - 33,986
      - 2
-     - 9,919
-     - 69
-     - 110.0
+     - 9,898
+     - 58
+     - 13.9
    * - ``tro_esc_queue``
      - Escalation queue
      - 22,367
@@ -534,11 +534,11 @@ given in the README (Timing at 533 MHz).
      - 147.4
    * - ``tro_multipath_sched``
      - Multipath scheduler
-     - 6,805
+     - 7,976
      - 0
-     - 859
-     - 6
-     - 55.6
+     - 1,023
+     - 21
+     - 70.4
    * - ``tro_path_manager``
      - Path manager
      - 27,266
@@ -957,21 +957,21 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_replay_buffer``
      - whole
-     - 34,249, 40,360 (1,711)
+     - 33,986, 41,867 (3,439)
      - 2
-     - 10,535, 42%
-     - 261.2, 500.3
-     - 31.3, 10.9
+     - 10,614, 43%
+     - 161.3, 491.4
+     - 27.5, 7.9
      - 0
      - equivalent
      - pass
    * - ``tro_multipath_sched``
      - whole
-     - 6,805, 7,884 (132)
+     - 7,976, 9,147 (145)
      - 0
-     - 948, 44%
-     - 101.0, 410.7
-     - 11.7, 10.7
+     - 1,118, 44%
+     - 91.2, 402.8
+     - 11.1, 11.7
      - 0
      - equivalent
      - pass

@@ -62,7 +62,6 @@ module tro_multipath_sched #(
   localparam HEALTH_W = `TRO_HEALTH_W;
   localparam POSITION_W = `TRO_POSITION_W;
   localparam PSTATE_W = `TRO_PSTATE_W;
-  localparam RANK_W = 1 + HEALTH_W + POSITION_W;
 
   // Before the first replay position 0 of a bundle comes first
   localparam [POSITION_W-1:0] LAST_POSITION_RESET = {POSITION_W{1'b1}};
@@ -143,8 +142,11 @@ module tro_multipath_sched #(
   reg [POSITION_W-1:0] last_position_reg[0:BUNDLES-1];
 
   // Replay rank of every path: DEGRADED after ACTIVE, then the health
-  // figure, then the round-robin distance from the bundle's last replay
-  reg [RANK_W-1:0] rank[0:PATHS-1];
+  // figure, then the round-robin distance from the bundle's last replay.
+  // The distance goes through the path map and arrives last, so it is
+  // compared apart from the head of the rank and only breaks its ties.
+  reg [HEALTH_W:0] rank_head[0:PATHS-1];
+  reg [POSITION_W-1:0] distance[0:PATHS-1];
 
   always @* begin : replay_rank
     integer                  p;
@@ -154,7 +156,8 @@ module tro_multipath_sched #(
     for (p = 0; p < PATHS; p = p + 1) begin
       position = path_position[p*POSITION_W+:POSITION_W];
       degraded = (path_state[p*PSTATE_W+:PSTATE_W] == `TRO_PSTATE_DEGRADED);
-      rank[p]  = {degraded, health_reg[p], position - last_position_reg[path_bundle[p]] - 1'b1};
+      rank_head[p] = {degraded, health_reg[p]};
+      distance[p] = position - last_position_reg[path_bundle[p]] - 1'b1;
     end
   end
 
@@ -169,10 +172,12 @@ module tro_multipath_sched #(
       for (other = 0; other < PATHS; other = other + 1) begin
         if (other == p) begin
           rank_beats[p*PATHS+other] = 1'b1;
-        end else if (rank[p] == rank[other]) begin
-          rank_beats[p*PATHS+other] = (p < other);
+        end else if (rank_head[p] != rank_head[other]) begin
+          rank_beats[p*PATHS+other] = (rank_head[p] < rank_head[other]);
+        end else if (distance[p] != distance[other]) begin
+          rank_beats[p*PATHS+other] = (distance[p] < distance[other]);
         end else begin
-          rank_beats[p*PATHS+other] = (rank[p] < rank[other]);
+          rank_beats[p*PATHS+other] = (p < other);
         end
       end
     end
@@ -495,8 +500,11 @@ module tro_multipath_sched #(
   reg [BUNDLES-1:0] spare_valid_reg;
   reg [ DESC_W-1:0] spare_desc_reg  [0:BUNDLES-1];
 
-  // Round-robin priority of the shared offer bus
-  reg [BUNDLES-1:0] offer_mask_reg;
+  // Round-robin order of the shared offer bus, kept as registers: which
+  // bundle is ahead of which ([a*BUNDLES+b] when a is ahead of b), and the
+  // place of every bundle in that order ([k*BUNDLES+b] when b is at place k)
+  reg [BUNDLES*BUNDLES-1:0] bus_ahead_reg;
+  reg [BUNDLES*BUNDLES-1:0] place_reg;
 
   // A held grant is dropped in the cycle its bundle is initialized or
   // flushed, so it is neither offered nor taken then
@@ -511,12 +519,10 @@ module tro_multipath_sched #(
     end
   end
 
-  // Bus order: a bundle in the round-robin mask goes ahead of one outside
-  // it, and the lower bundle goes first among alike ones. The order comes
-  // from registers, so an offer waits on the bundles ahead of it in one
-  // flat OR and not on a chain of priority.
-  reg [BUNDLES*BUNDLES-1:0] bus_ahead;
-  reg [        BUNDLES-1:0] offer_select;
+  // The order comes from registers, so an offer waits on the bundles ahead
+  // of it in one flat OR and not on a chain of priority
+  wire [BUNDLES*BUNDLES-1:0] bus_ahead = bus_ahead_reg;
+  reg  [        BUNDLES-1:0] offer_select;
 
   always @* begin : offer_order
     integer a;
@@ -525,8 +531,6 @@ module tro_multipath_sched #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       offer_select[b] = hold_ready[b];
       for (a = 0; a < BUNDLES; a = a + 1) begin
-        bus_ahead[a*BUNDLES+b] = (offer_mask_reg[a] && !offer_mask_reg[b])
-                || ((offer_mask_reg[a] == offer_mask_reg[b]) && (a < b));
         if (bus_ahead[a*BUNDLES+b] && hold_ready[a]) begin
           offer_select[b] = 1'b0;
         end
@@ -549,35 +553,34 @@ module tro_multipath_sched #(
 
   // Offer data. The held grants are put in bus order from registers, and
   // the readiness, which comes late, steers only a short chain of selects
-  // from the last place to the first. With nothing ready the bus shows the
-  // last place's grant, which no path takes.
+  // from the last place to the first. The readiness of a place is taken
+  // straight from the open paths of the bundle there, in one OR. With
+  // nothing ready the bus shows the last place's grant, which no path takes.
   reg [ DESC_W-1:0] place_desc  [0:BUNDLES-1];
+  reg [  PATHS-1:0] place_paths [0:BUNDLES-1];
   reg [BUNDLES-1:0] place_ready;
   reg [ DESC_W-1:0] select_desc;
 
   always @* begin : offer_data
-    integer a;
     integer b;
     integer k;
-    integer place;
 
     for (k = 0; k < BUNDLES; k = k + 1) begin
       place_desc[k]  = {DESC_W{1'b0}};
-      place_ready[k] = 1'b0;
+      place_paths[k] = {PATHS{1'b0}};
     end
     for (b = 0; b < BUNDLES; b = b + 1) begin
-      place = 0;
-      for (a = 0; a < BUNDLES; a = a + 1) begin
-        if (bus_ahead[a*BUNDLES+b]) begin
-          place = place + 1;
-        end
-      end
       for (k = 0; k < BUNDLES; k = k + 1) begin
-        if (place == k) begin
-          place_desc[k]  = place_desc[k] | hold_desc_reg[b];
-          place_ready[k] = place_ready[k] | hold_ready[b];
+        if (place_reg[k*BUNDLES+b]) begin
+          place_desc[k] = place_desc[k] | hold_desc_reg[b];
+          if (hold_valid_reg[b] && !bundle_init[b] && bundle_steady[b]) begin
+            place_paths[k] = place_paths[k] | bundle_paths[b];
+          end
         end
       end
+    end
+    for (k = 0; k < BUNDLES; k = k + 1) begin
+      place_ready[k] = |(place_paths[k] & path_open);
     end
     select_desc = place_desc[BUNDLES-1];
     for (k = BUNDLES - 2; k >= 0; k = k - 1) begin
@@ -613,19 +616,40 @@ module tro_multipath_sched #(
   reg [      SUM_W-1:0] total       [0:BUNDLES-1];
   reg [PATHS*PATHS-1:0] score_beats;
 
+  // Score order of every pair of paths, from registers so that the pick
+  // does not wait on the compares. The higher score wins, ties to the lower
+  // path, and only pairs with the lower path first are kept. The order is
+  // compared a cycle ahead for each way the two scores can move, and the
+  // moves of the last cycle pick one.
+  localparam PAIRS = PATHS * (PATHS - 1) / 2;
+
+  // Order with no move, with the bundle of the pair's first path moved,
+  // and with the bundle of its second path moved
+  reg [PAIRS-1:0] order_still_reg;
+  reg [PAIRS-1:0] order_first_reg;
+  reg [PAIRS-1:0] order_second_reg;
+  reg [PATHS-1:0] moved_reg;
+
   always @* begin : score_order
     integer p;
     integer other;
+    integer pair;
+    reg     ahead;
 
+    pair = 0;
     for (p = 0; p < PATHS; p = p + 1) begin
-      for (other = 0; other < PATHS; other = other + 1) begin
-        if (other == p) begin
-          score_beats[p*PATHS+other] = 1'b1;
-        end else if ($signed(score_reg[p]) == $signed(score_reg[other])) begin
-          score_beats[p*PATHS+other] = (p < other);
+      score_beats[p*PATHS+p] = 1'b1;
+      for (other = p + 1; other < PATHS; other = other + 1) begin
+        if (moved_reg[p]) begin
+          ahead = order_first_reg[pair];
+        end else if (moved_reg[other]) begin
+          ahead = order_second_reg[pair];
         end else begin
-          score_beats[p*PATHS+other] = ($signed(score_reg[p]) > $signed(score_reg[other]));
+          ahead = order_still_reg[pair];
         end
+        score_beats[p*PATHS+other] = ahead;
+        score_beats[other*PATHS+p] = !ahead;
+        pair = pair + 1;
       end
     end
   end
@@ -698,7 +722,11 @@ module tro_multipath_sched #(
   assign m_desc_valid = pick & select_paths & {PATHS{rst_n}};
   assign m_desc = select_desc;
 
-  wire               offer_taken = |(m_desc_valid & m_desc_ready);
+  // The bundle on the bus has an open path, and the open path with the
+  // highest score is offered the grant and takes it. We therefore count the
+  // grant as gone whenever a bundle is on the bus, which keeps the pick off
+  // the holding registers and the score moves.
+  wire               offer_taken = rst_n && (|offer_select);
   wire [BUNDLES-1:0] hold_go = offer_select & {BUNDLES{offer_taken}};
 
   // Holding registers after this cycle
@@ -750,6 +778,47 @@ module tro_multipath_sched #(
     end
   end
 
+  // Order of the next scores, for each way they can move. A moving path is
+  // taken with its gain even when it is picked and loses the total, and a
+  // path that stops being usable with its score as it was. Neither can be
+  // in the next cycle's round, the picked one because it has just taken a
+  // flit, so no pick uses their pairs then, and the pairs are compared
+  // again from the new scores.
+  reg [SCORE_W-1:0] score_up   [0:PATHS-1];
+  reg [SCORE_W-1:0] score_round[0:PATHS-1];
+
+  always @* begin : order_step
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_up[p] = score_clamp(score_gain[p]);
+      score_round[p] = round_room[p] ? score_up[p] : score_reg[p];
+    end
+  end
+
+  // Only one bundle moves in a cycle, so two paths of different bundles
+  // never move together
+  always @(posedge clk) begin : order_ahead
+    integer p;
+    integer other;
+    integer pair;
+
+    pair = 0;
+    for (p = 0; p < PATHS; p = p + 1) begin
+      for (other = p + 1; other < PATHS; other = other + 1) begin
+        order_still_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_reg[other]));
+        if (same_bundle[p*PATHS+other]) begin
+          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_round[other]));
+        end else begin
+          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_reg[other]));
+        end
+        order_second_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_round[other]));
+        pair = pair + 1;
+      end
+    end
+    moved_reg <= score_move;
+  end
+
   always @(posedge clk) begin : score_update
     integer p;
 
@@ -758,7 +827,7 @@ module tro_multipath_sched #(
         score_reg[p] <= {SCORE_W{1'b0}};
         due_reg[p]   <= 1'b1;
       end else if (score_move[p] && round_room[p]) begin
-        score_reg[p] <= score_clamp(pick[p] ? score_lose[p] : score_gain[p]);
+        score_reg[p] <= pick[p] ? score_clamp(score_lose[p]) : score_up[p];
         due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
       end else begin
         due_reg[p] <= due_hold[p];
@@ -809,11 +878,38 @@ module tro_multipath_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  // After a grant goes, the bundles above it come first in rising order,
+  // then those below it, and it comes last. Bundle b is then at place
+  // b - s - 1 modulo BUNDLES, where s is the bundle that went.
+  always @(posedge clk) begin : bus_order
+    integer a;
+    integer b;
+    integer k;
+    integer went;
+
     if (!rst_n) begin
-      offer_mask_reg <= {BUNDLES{1'b1}};
+      for (a = 0; a < BUNDLES; a = a + 1) begin
+        for (b = 0; b < BUNDLES; b = b + 1) begin
+          bus_ahead_reg[a*BUNDLES+b] <= (a < b);
+          place_reg[a*BUNDLES+b] <= (a == b);
+        end
+      end
     end else if (offer_taken) begin
-      offer_mask_reg <= ~(offer_select | (offer_select - 1'b1));
+      for (went = 0; went < BUNDLES; went = went + 1) begin
+        if (offer_select[went]) begin
+          for (a = 0; a < BUNDLES; a = a + 1) begin
+            for (b = 0; b < BUNDLES; b = b + 1) begin
+              bus_ahead_reg[a*BUNDLES+b] <= ((a - went - 1 + BUNDLES) % BUNDLES)
+                  < ((b - went - 1 + BUNDLES) % BUNDLES);
+            end
+          end
+          for (k = 0; k < BUNDLES; k = k + 1) begin
+            for (b = 0; b < BUNDLES; b = b + 1) begin
+              place_reg[k*BUNDLES+b] <= (k == (b - went - 1 + BUNDLES) % BUNDLES);
+            end
+          end
+        end
+      end
     end
   end
 
