@@ -300,7 +300,7 @@ counts below are those of synthesis at full size.
      - 8 macros each
    * - ``tro_rx_adapter``, ``tro_pc_encoder``, ``tro_replay_buffer``
      - whole
-     - 20,515, 10,497 and 34,040 cells
+     - 20,515, 10,497 and 33,986 cells
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
