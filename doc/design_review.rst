@@ -762,3 +762,44 @@ Later findings
      - ``top_link`` seeds 1, 60, 62, 97, 98 and 112 in the simulator on the
        change, the whole CI, and ``make synth`` of ``tro_top``. The miss is
        listed in the README's known issues.
+   * - LF-24
+     - Path 0's control flits name next PSN 103 with ``PSN_LOW`` 81. The
+       replay timer expires while flit 103 waits in link transmit, taken
+       but not started, and closes its entry with the others, so
+       ``PSN_LOW`` moves to 104. A bundle initialization's flush then drops
+       flit 103, and the path went on from ``PSN_LOW``, because
+       ``PSN_LOW`` never moves back. The next control flit shows 104, PSN
+       103 is never sent, and link transmit's ``a_psn_line`` fires. The
+       partner's window passes 103 through ``PSN_LOW``, so nothing is lost.
+     - Breach of the header rule for control flits, no loss
+     - ``PSN_LOW`` never passes the PSN that link transmit names as its
+       next data flit's (``flush_psn``, its oldest flit not yet on the
+       line). The replay buffer counts that flit's slot as open in its
+       ``PSN_LOW`` search even after a timeout or path down has closed its
+       entry, so after a flush the path always goes on from ``flush_psn``.
+       The timed-out flit is still marked for replay and can go out on
+       another path as well as its own, where the partner discards the
+       second copy (interface specification, Replay buffer).
+     - ``top_link`` seed 118 (fails on the RTL before the fix, in three of
+       40 rounds), ``replay_buffer`` seed 9, the replay buffer checker's
+       ``a_psn_low_held`` and ``a_psn_low_named``, link transmit's
+       ``a_psn_low_line``, the replay buffer's bounded proof
+       (``make formal``), and the partner model's PSN check on every top
+       seed, which now reports a PSN passed over as an error
+   * - LF-25
+     - Paths 0 to 3 each escalate six blocks back to back with the queue
+       idle. The four first requests are granted in one cycle, and the
+       copies run one after another. Path 2's copy ends and its load into a
+       soft decoder starts, and path 1's copy, which got the write port
+       last, is abandoned while that load runs. The escalation queue
+       checker kept the load as an index into its queue of granted blocks,
+       so deleting path 1's block, which lay ahead of path 2's, moved the
+       index to path 3's block, and ``a_load_data`` fired at load beat 5.
+     - Checker fault, no effect on the design
+     - The checker gives each granted block a serial number, keeps the
+       serial of the block being loaded and finds the block by it at every
+       beat, and ``a_load_kept`` asserts that a loading block stays in the
+       queue. No other checker keeps a queue index across a delete.
+     - ``esc_queue`` seeds 1 and 2 (a case that abandons the last copy of
+       a burst during the first copy's load) and ``top_link`` seed 119,
+       both failing with the old checker
