@@ -95,9 +95,9 @@ Setup slack is judged by synthesis's layout estimate at the slow corner, with th
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report | Hold slack, fast corner, before the clock tree |
 |---|---|---|---|---|---|---|
-| Whole block, full size | 3,367,560 | 432 | 860,532 | 20 ps | -53.6 ps, TNS -536.0 ps | -21.5 ps |
+| Whole block, full size | 3,367,077 | 432 | 860,481 | 62 ps | -53.5 ps, TNS -280.8 ps | -21.5 ps |
 
-The ten failing endpoints are the bits of path 3's score in the multipath scheduler. Their path loses some 400 ps in its first two cells, because path 7's score register, a flop of the smallest drive, feeds 24 loads at a slew of 331 ps and the inverter after it 17 loads at 219 ps, which synthesis left unbuffered. The next endpoints have 4.6 ps (a replay buffer's entry count into its free report) and 10.1 ps. Hold is left for layout to repair. Every unit's own synthesis, its layout, the equivalence proofs and the netlist simulations are given in the layout flow document (Synthesis by unit, Layout by unit, Equivalence, Netlist simulation).
+The failing endpoints are the multipath scheduler's registered score order (`order_first_reg`, `order_second_reg`, down to -53.5 ps), formed a cycle ahead from one path's score through the score update's adders, where that score register, a flop of the smallest drive, feeds 24 loads at a slew of 313 ps and a gate further on 27 loads at 347 ps, and one replay buffer's record check (`s1_valid_reg`, -43.9 ps), from its next PSN register through nets of 69, 75 and 73 loads. Synthesis left these heavy nets unbuffered. Hold is left for layout to repair. Every unit's own synthesis, its layout, the equivalence proofs and the netlist simulations are given in the layout flow document (Synthesis by unit, Layout by unit, Equivalence, Netlist simulation).
 
 ## Building and testing
 
@@ -137,9 +137,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Timing and layout
 
-- Full-size timing is not closed. The whole block misses 533 MHz in the timing report of `make synth` (Timing at 533 MHz), and runs on nearly the same RTL have spread from 25.6 ps to -153.9 ps there, each on another path through a few heavy nets, by more than the margin (design review, LF-23). No layout of the whole block confirms these figures.
+- Full-size timing is not closed. On the RTL as committed the whole block misses 533 MHz by 53.5 ps in the timing report of `make synth` (TNS -280.8 ps, 62 ps in the estimate), 4.6 ps more than the 48.9 ps listed for the previous release. The best full-size run of this round, on the first form of the multipath scheduler's registered score order, missed by 5.3 ps, and runs of nearly the same RTL spread from -5.3 ps to -167.3 ps, each time through a few heavy nets that synthesis leaves unbuffered (a score register, the path manager's registered positions, a replay buffer's next PSN), by more than the margin (design review, LF-23 and LF-26). No layout of the whole block confirms these figures.
 - The unit port budget of layout adds up to 140% of the period. Every input arrives at 30% and every output is due by 70% (layout flow document, Constraints and port budget), so layout does not time the paths between units and only the whole block's flat synthesis does. Making the budgets add up to one period would change every unit's constraints and need all 41 layout units laid out again, which was not done.
-- Seven units have less than the 25 ps of setup slack in synthesis's estimate that we aim for as margin for the whole block: the product-code encoder, link transmit, the flit store, the multipath scheduler, the soft decoder, the path manager and the hard decoder, and the path manager in the timing report too (layout flow document, Synthesis by unit). Synthesis builds a unit just fast enough, and the figures move with small edits, by some 20 ps in the path manager and from -117.4 to 100.6 ps in the flit store's timing report over five forms of its last change that are equal in function.
+- Seven units have less than the 25 ps of setup slack in synthesis's estimate that we aim for as margin for the whole block: the product-code encoder, link transmit, the flit store, the multipath scheduler, the soft decoder, the path manager and the hard decoder, and the path manager and the replay buffer in the timing report too (layout flow document, Synthesis by unit). Synthesis builds a unit just fast enough, and the figures move with small edits, by some 20 ps in the path manager and from -117.4 to 100.6 ps in the flit store's timing report over five forms of its last change that are equal in function.
 - Layout does not cover the soft decoder's own logic, its array (155,834 cells of flops with no submodule or size parameter) included. Laying it out would need placed submodules with abstracts, which this flow does not build, or one run of 366,698 cells (layout flow document, Units and sizes).
 - The hard decoder, link transmit and link receive are laid out whole past the 40,000 cells of one piece that the requirements name, because their own logic cannot be laid out apart from their submodules.
 - The whole `make pnr` has not been run in one go. Each of its 41 units was run alone with `make build/pnr/UNIT.result`.
@@ -174,6 +174,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The formal proofs are bounded except those of the FIFO, the arbiter, the flit store's slot range and the replay buffer's offers. The flit store proof has one bundle, leaves out unrouted flits and a writer that asks again before its commit is done, and cannot run out of slots within its depth (test plan, Flit store proof).
 - The replay buffer proof assumes that no flit is sent in the first three cycles after a restart. The window ignores a send in the first two, which the restart exchange keeps out of reach at the top.
 - The replay buffer's 14-cycle request bound is not reached within the proof's depth of 11 and is close to vacuous there, so it rests on the 3-cycle mark lag, the unbounded offer proof and simulation. The offer proof drives no ACK records, so marks by NAK reach it only through the bounded mark lag (test plan, Replay buffer proof).
+- The multipath scheduler checker's assertion on the registered score order (`a_order_ahead`) reaches a moving bundle with three or more paths in the round only on the seeds that configure such bundles. A planted fault in that case passed seeds 1, 3 and 12 and was caught on seed 11, and the bench's own checks catch none of the planted faults of the score order.
 - The replay buffer's checker bounds the report of a free caused by another path's ACK event, but not of one caused by a local ACK.
 - The flit store's hold of a waiting release at an initialization or timeout is proved at one bundle and checked in simulation at four (`a_release_fresh`, `a_handshake_live`). The switch scheduler's checker assumes the plain stream rule on that port, which holds at the top only because the switch is always ready there.
 - The fairness of replay offers is shown in the replay buffer's own bench (`replay_buffer` seed 8) and proof, not at the top. `top_link` seed 112's replay wait bounds take the specification's 240-cycle flights, far longer than the bench's lines, so they catch only a wait of thousands of cycles.
