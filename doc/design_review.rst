@@ -803,3 +803,27 @@ Later findings
      - ``esc_queue`` seeds 1 and 2 (a case that abandons the last copy of
        a burst during the first copy's load) and ``top_link`` seed 119,
        both failing with the old checker
+   * - LF-26
+     - The full-size synthesis on the release RTL misses by 53.6 ps in its
+       timing report (TNS -536.0 ps), at ten bits of one path's score in
+       the multipath scheduler. Every pick compared every pair of path
+       scores in the cycle that also updates them, so path 7's score
+       register, a flop of the smallest drive, fed 24 loads and an
+       inverter 17 more, unbuffered, ahead of the pick and the score
+       select.
+     - Setup miss at 533 MHz at full size
+     - The order of every pair of scores is compared a cycle ahead, for no
+       move and for a move of either path's bundle, and held in registers
+       that last cycle's moves select, so the pick reads registers only and
+       picks exactly as before. The bus order of the held grants is kept
+       in registers too. A registered record select in the path manager was
+       tried as a second step and taken back, because the path manager
+       then failed on its own. The full-size runs of this round gave -5.3
+       ps, -120.7 ps and -167.3 ps on intermediate trees and -53.5 ps (TNS
+       -280.8 ps) on the committed RTL, each time through other heavy nets
+       that synthesis left unbuffered, so the miss stays listed.
+     - The multipath scheduler checker's ``a_order_ahead``,
+       ``a_offer_counted`` and ``a_bus_order`` (each catches planted faults
+       on a copy of the RTL), ``top_link`` seeds 1, 3, 12, 93, 94, 98, 100
+       and 110, ``make build/synth/tro_multipath_sched.result``, the
+       scheduler's layout, and ``make synth`` of ``tro_top``
