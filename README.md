@@ -19,7 +19,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 This is release 1.0. Every feature of the requirements is built and joined at the top, the block carries traffic end to end, and no data corruption or hang is known. The CI checks pass (formal proofs, mutants, lint, tests, elaboration and coverage). The throughput, latency, accuracy and low-load targets are met, and the bad-path target is met once the path has turned DEGRADED. The top bench's smoke test passes on the whole block's netlist from unknown values. Three sign-off checks fail. The whole block misses 533 MHz in the timing report of its last full-size synthesis, the unit port budget of layout adds up to more than one period between two units, and the soft decoder's own logic outside its submodules is not laid out. One restart case of the design review (LF-3) can stall a path until a timeout ends it, under settings that the defaults rule out. These and the other open cases are listed under Known issues.
 
-The top-level bench runs 73 tests by seed in the simulator and in Verilator, from bring-up, loss and replay through the soft path, health and power, the register map, the review cases and the closure tests to eight seeds of a mixed random test (test plan, Top-level tests). On every seed the link-partner model checks its unused credits against the specification's bound, every control flit of the block against the rule for missing records and the PSNs of the block's frames, and every bench starts its flops and RAMs from a random state.
+The top-level bench runs 75 tests by seed in the simulator and in Verilator, from bring-up, loss and replay through the soft path, health and power, the register map, the review cases and the closure tests to eight seeds of a mixed random test (test plan, Top-level tests). On every seed the link-partner model checks its unused credits against the specification's bound, every control flit of the block against the rule for missing records and the PSNs of the block's frames, and every bench starts its flops and RAMs from a random state.
 
 | Part | Where | Tests |
 |---|---|---|
