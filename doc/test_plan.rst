@@ -1582,9 +1582,10 @@ left out, because a flat netlist keeps nothing else. On the whole block this
 leaves out the top checker, and the unit checkers and the soft commit
 monitors find no module to bind to, so the top bench checks the netlist only
 at its ports and through its scoreboard. The closure tests 8, 9 and 10
-(seeds 96, 97 and 99) read signals inside the block. They are compiled only
-when ``TRO_GATE_LEVEL`` is not defined, which only the gate-level run
-defines, so at gate level those three seeds fail as tests that do not exist.
+(seeds 96, 97 and 99) read signals inside the block, and the release tests
+8 and 9 (seeds 118 and 119) read monitors bound inside it. They are compiled
+only when ``TRO_GATE_LEVEL`` is not defined, which only the gate-level run
+defines, so at gate level those five seeds fail as tests that do not exist.
 
 Known issues
 ------------

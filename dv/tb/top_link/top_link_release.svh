@@ -51,8 +51,10 @@ task automatic release_test(input int index);
     5: release_flush_psn();
     6: release_soft_other_bundle();
     7: release_escalation_burst();
+`ifndef TRO_GATE_LEVEL
     8: release_timeout_flush();
     9: release_escalation_load();
+`endif
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
 endtask
@@ -412,5 +414,9 @@ endtask
 `include "top_link_release_counts.svh"
 `include "top_link_release_flush.svh"
 `include "top_link_release_soft.svh"
+// Tests 8 and 9 follow the block through monitors bound inside it, which a
+// flat netlist does not have, so the gate-level run leaves them out
+`ifndef TRO_GATE_LEVEL
 `include "top_link_release_timeout.svh"
 `include "top_link_release_load.svh"
+`endif

@@ -185,7 +185,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - `top_link` seed 117 waits for the queue to go idle as soon as the damaged blocks reach the block's port, before their verdicts, so `PENDING` can still read 0 there, and only its 600-cycle settle keeps the count check after the escalations. Seed 119 waits for the `ESCALATED` counts first.
 - The soft-path tests run at the line rate of 77.9% valid beats, because with every beat valid all 16 escalations of the overflow test overflow. The soft patterns in `dv/tests/cases` were checked against the model on the model's frames, not on the bench's, and the block's counters confirm each outcome at run time.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, `tro_crc32_*` and `tro_ram_sp_tile`) are not measured by `make coverage`. The `common_crc32` and `common_flit_check` benches and the top bench exercise them.
-- At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97 and 99 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
+- At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97, 99, 118 and 119 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
 - A gate-level run from X has two limits that come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking those that no reset sets to power up with that value, so they never start unknown in the netlist, and reads that can pass the end of an array (link transmit's frame buffers, the 1R1W RAM wrapper's six-word flop form) give X in the RTL and any value in the netlist.
 
 ### Running the checks
