@@ -61,7 +61,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Encoder latency | 2 cycles (budget) | 2 cycles | `make test` (`datapath_loop`) |
 | Soft decoding accuracy: fixed-point FER over float FER near 1e-2, 10,000 blocks | at most 1.5 | 1.18 (float 0.0114, fixed 0.0134, raw BER 0.0318, seed 3); 0.64 against a float decoder on the same 3-bit inputs | `make accuracy` |
 | Flit store formal proof at 16 slots and a window of 4 | proved | slot range unbounded; ownership, order, no duplicate or loss, outcome table, 8-cycle progress and the write grant deadline bounded at depth 14 (15 deep), the deadline at nine writers at depth 14 | `make formal`, `make formal-deep` |
-| Replay buffer formal proof at 4 data entries | proved | no loss, no duplicate replay, request, mark lag, free report and PSN bounds, with `PSN_LOW` held at the PSN that link transmit names, bounded at depth 11; `make formal-deep` (depth 12) was last run before that hold and its properties were added; replay offers (at most 3 others, within 10 cycles) unbounded | `make formal`, `make formal-deep` |
+| Replay buffer formal proof at 4 data entries | proved | no loss, no duplicate replay, request, mark lag, free report and PSN bounds, with `PSN_LOW` held at the PSN that link transmit names, bounded at depth 11 (12 in `make formal-deep`); replay offers (at most 3 others, within 10 cycles) unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock; ownership, data and order hold | all four to exhaustion with deadlock detection and a liveness property, 676,895, 291,380, 748,812 and 11,652 states in 289, 101, 237 and 1 s on a loaded machine | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed, M13 and M35 waived as equivalent | `make mutants` |
 | Line and branch coverage | 90% each | lines 99.2% (4,520 of 4,556), branches 98.9% (1,487 of 1,504), over 132 Verilator runs of 16 benches; 331 of 336 covergroup bins and cover properties hit, the other five listed with reasons in `dv/coverage_gaps` | `make coverage` |
