@@ -1443,11 +1443,11 @@ to 2 fails at step 7, so the lag of 3 is reached within the bounded depth.
    * - ``a_psn_low_held``
      - ``PSN_LOW`` never passes ``flush_psn``, the PSN of link transmit's
        oldest flit not yet started
-     - Bounded, depth 11
+     - Bounded, depth 12
    * - ``a_flush_resume``
      - After a flush, ``PSN_LOW`` and the next PSN are the flush PSN (the
        next PSN one more with a flit taken in the flush cycle)
-     - Bounded, depth 11
+     - Bounded, depth 12
    * - ``a_mark_lag``
      - A mark that the ports have made shows in the data entry within 3
        cycles, unless the flit is ACKed or requested first
