@@ -559,7 +559,7 @@ for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256
 RAMs a path, 128), the flit store (24 of 256x256), the replay data (two
 256x256 a path, 16) and the escalation queue (eight 64x256).
 
-The worst paths of four of these units are as follows.
+The worst paths of five of these units are as follows.
 
 - Link transmit's worst path in the estimate runs from a store word into a
   payload buffer's CRC.
@@ -570,13 +570,13 @@ The worst paths of four of these units are as follows.
   paths start at ports that the unit constraints let arrive at 30% of the
   period (the received link-state words, the configuration and the health
   events).
-- The multipath scheduler's latest paths by the estimate run from an input
-  straight to an output (``m_desc_ready`` or ``s_replay_req`` to ``m_desc``)
-  and from the path map into the registered replay targets. Built with
-  synthesis aiming at 97% of the period, a trial outside the flow, the same
-  RTL had 65 ps in the estimate and 88.7 ps in the timing report for 0.9%
-  more area. The flow's aim was left alone, because it applies to every
-  unit.
+- The multipath scheduler's latest path by the estimate runs from an input
+  straight to an output (``s_replay_req`` to ``m_desc_valid``), and its
+  worst in the timing report from ``path_usable`` into the registered replay
+  targets.
+- The replay buffer's worst path in the timing report runs from the events
+  owed to other paths (``owe_ack_reg``) into the registered ACK event, and
+  in the estimate from its used entries into ``room_new``.
 
 Layout by unit
 ~~~~~~~~~~~~~~
@@ -1140,7 +1140,7 @@ equivalent.
      -
      - equivalent
    * - ``tro_top``
-     - 3,367,560
+     - 3,367,077
      - see below
      - not run
 
@@ -1219,11 +1219,11 @@ the committed RTL.
      - 57 s
      - 473 MB
    * - ``top_link`` 1
-     - whole block, 3,367,560 cells and 432 macros
+     - whole block, 3,367,077 cells and 432 macros
      - pass: 1,048 bench checks, every link up and the traffic delivered and
        checked by the scoreboard, 6,275 cycles after reset with no unknown
        control output, 11,717 transfers (``m_tx_valid`` beats and APB reads)
        with known fields
      -
-     - 96 s
-     - not measured
+     - 117 s
+     - 5.6 GB
