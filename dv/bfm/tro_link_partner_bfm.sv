@@ -192,6 +192,12 @@ module tro_link_partner_bfm
   int beyond_credit;
   int delivered;
   int init_discards;
+  // Bench setting: mark the PSN of a data flit discarded while the bundle is
+  // not running, as the block's link receive does, and log its position and
+  // PSN
+  bit mark_idle_discards;
+  int idle_discard_position[$];
+  logic [`TRO_PSN_W-1:0] idle_discard_psn[$];
   int restarts;
   int mismatches;
   int old_epoch_flits;
@@ -1817,6 +1823,11 @@ module tro_link_partner_bfm
     if (!control) begin
       if (!running()) begin
         init_discards++;
+        if (mark_idle_discards) begin
+          mark_received(p, h.psn);
+          idle_discard_position.push_back(int'(position_cfg[p]));
+          idle_discard_psn.push_back(h.psn);
+        end
       end else begin
         outcome = offer_to_store(h, payload);
         if (outcome != BEYOND) mark_received(p, h.psn);
