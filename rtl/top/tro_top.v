@@ -302,6 +302,23 @@ module tro_top #(
   // either pulse
   wire [BUNDLES-1:0] bundle_drop = bundle_init | bundle_flush;
 
+  // No new flit is granted for an output bundle that is requesting or
+  // answering, so its paths send only control flits during the exchange. A
+  // partner still requesting would discard such a flit and acknowledge it.
+  // Running is registered to keep link receive's late answer end off the
+  // switch, and the pulses cover the cycle before the register falls.
+  reg  [BUNDLES-1:0] out_running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_running_reg <= {BUNDLES{1'b0}};
+    end else begin
+      out_running_reg <= bundle_running;
+    end
+  end
+
+  wire [BUNDLES-1:0] switch_room = out_room & out_running_reg & ~bundle_drop;
+
   // Path slices
   generate
     for (gp = 0; gp < PATHS; gp = gp + 1) begin : slice
@@ -697,7 +714,7 @@ module tro_top #(
       .credit_load    (credit_load),
       .free_valid     (free_valid),
       .free_desc      (free_desc),
-      .out_room       (out_room),
+      .out_room       (switch_room),
       .m_grant_valid  (grant_valid),
       .m_grant_ready  (grant_ready),
       .m_grant_desc   (grant_desc),
