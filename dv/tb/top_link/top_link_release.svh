@@ -3,7 +3,7 @@
 
 // Seeds of this group
 localparam int SEED_RELEASE = 110;
-localparam int SEED_RELEASE_END = 120;
+localparam int SEED_RELEASE_END = 121;
 
 // Every seed: the partners check their unused credits against the bound of
 // the interface specification and every control flit of the block against
@@ -37,6 +37,7 @@ function automatic string release_test_name(input int index);
     7: return "release_escalation_burst";
     8: return "release_timeout_flush";
     9: return "release_escalation_load";
+    10: return "release_answer_early_data";
     default: return $sformatf("release_%0d", index);
   endcase
 endfunction
@@ -54,6 +55,7 @@ task automatic release_test(input int index);
 `ifndef TRO_GATE_LEVEL
     8: release_timeout_flush();
     9: release_escalation_load();
+    10: release_answer_early_data();
 `endif
     default: check(1'b0, $sformatf("no release test %0d", index));
   endcase
@@ -414,9 +416,10 @@ endtask
 `include "top_link_release_counts.svh"
 `include "top_link_release_flush.svh"
 `include "top_link_release_soft.svh"
-// Tests 8 and 9 follow the block through monitors bound inside it, which a
+// Tests 8 to 10 follow the block through monitors bound inside it, which a
 // flat netlist does not have, so the gate-level run leaves them out
 `ifndef TRO_GATE_LEVEL
 `include "top_link_release_timeout.svh"
 `include "top_link_release_load.svh"
+`include "top_link_release_answer.svh"
 `endif
