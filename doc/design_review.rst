@@ -827,3 +827,27 @@ Later findings
        on a copy of the RTL), ``top_link`` seeds 1, 3, 12, 93, 94, 98, 100
        and 110, ``make build/synth/tro_multipath_sched.result``, the
        scheduler's layout, and ``make synth`` of ``tro_top``
+   * - LF-27
+     - The partner requests an initialization of bundle 0, and its control
+       flits carry the credits that its store grants while it requests. The
+       block initializes, answers and merges those counts, which the
+       specification allows while answering, so the switch grants flits of
+       BSN 0 onward and link transmit sends them ahead of control flits.
+       The block's first control flits with ``INIT_ACK`` are lost on the
+       line. A data flit of the new numbering reaches the partner while it
+       still requests, is discarded and has its PSN acknowledged, so the
+       block frees its data entry, and the partner's fresh reorder window
+       waits for that BSN for ever. Two ends of this design meet it in
+       either direction. Found by reasoning about a frame order seen in
+       ``top_link`` seed 118.
+     - Data loss and hang of a bundle and VC
+     - The top passes the multipath scheduler's room to the switch only
+       while the output bundle runs, so no new flit is granted for a bundle
+       that is requesting or answering, as the transmit fill rule already
+       asked (interface specification, Transmit fill and Bundle
+       initialization exchange; unit interfaces, Multipath scheduler and
+       switch).
+     - ``top_link`` seed 120 (fails on the RTL before the fix, with 53 to
+       62 such flits in three of six rounds in the simulator), with the
+       partner model marking the PSNs of the data it discards while not
+       running, as link receive does

@@ -1338,7 +1338,10 @@ answering, or running when it is neither.
        partner stopped requesting can still arrive on other paths, and must
        not start a second initialization.
    * - Data
-     - Flows on the bundle only while it is running. A data flit that
+     - Flows on the bundle only while it is running. An end sends no new
+       data flit on a bundle that is requesting or answering, even with
+       credits in hand, because a partner that has not yet seen
+       ``INIT_ACK`` would discard the flit and acknowledge its PSN. A data flit that
        arrives while the bundle is not running is discarded and counted with
        the initialization discards. The flit that ends answering is applied
        first and then taken as data. A soft-decoded data flit is written to

@@ -127,8 +127,9 @@ planned, and its status changes as the tests land.
        while the block waits for its ``RESTART`` clear.
    * - Credit bound, parked records, repeated losses, escalation ends,
        idle credits, the flush's PSNs, soft bursts, a replay timeout
-       just before a flush and a copy abandoned during the load of an
-       earlier copy of its burst (``top_link`` seeds 110 to 119)
+       just before a flush, a copy abandoned during the load of an
+       earlier copy of its burst, and data of the answering block against
+       a partner that still requests (``top_link`` seeds 110 to 120)
      - runs
      - The unused credits of every partner against the specification's
        bound and the rule for missing records on every control flit, on
@@ -813,6 +814,22 @@ RTL, seed 81 fails that assertion at each of its six initializations, with
        try must abandon a lower-numbered path's copy during a
        higher-numbered path's load of the same burst (the count is
        printed), and the scoreboard checks delivery once and in order.
+   * - 120
+     - ``release_answer_early_data``
+     - Bundle 0 on paths 0 and 1 and bundle 1 on paths 2 and 3, with
+       partner 1's traffic crossing the block to bundle 0, so flits for
+       bundle 0 wait at the switch whenever the block has no credit.
+       Partner 0 marks the PSN of every data flit that it discards while its
+       bundle is not running, as link receive does. In each of 6 rounds,
+       1,500 cycles apart, partner 0 requests an initialization of bundle 0
+       and loses the block's first 4 control flits after the block starts
+       answering, so it goes on requesting for a few block times while it
+       grants its reserved credits. Checks: no data flit that path 0
+       started more than 4 cycles after the block's flush reaches partner 0
+       while it requests (flits of the old numbering still on the line are
+       discarded, as they should be), each initialization answered and
+       ended, and the scoreboard with the initializations' discards allowed,
+       so a flit of the new numbering lost to such a discard fails it.
 
 The replay wait of seed 112 runs from the cycle the partner loses one of
 the block's data flits to the cycle a copy of it is stored at the partner.
@@ -1583,9 +1600,9 @@ leaves out the top checker, and the unit checkers and the soft commit
 monitors find no module to bind to, so the top bench checks the netlist only
 at its ports and through its scoreboard. The closure tests 8, 9 and 10
 (seeds 96, 97 and 99) read signals inside the block, and the release tests
-8 and 9 (seeds 118 and 119) read monitors bound inside it. They are compiled
+8 to 10 (seeds 118 to 120) read monitors bound inside it. They are compiled
 only when ``TRO_GATE_LEVEL`` is not defined, which only the gate-level run
-defines, so at gate level those five seeds fail as tests that do not exist.
+defines, so at gate level those six seeds fail as tests that do not exist.
 
 Known issues
 ------------

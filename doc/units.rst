@@ -206,7 +206,7 @@ Multipath scheduler and switch
 
 The switch hands one grant at a time (``DESC_BUNDLE`` is the output bundle, ``DESC_BSN`` the outgoing BSN). The multipath scheduler offers it to one path on ``m_desc_valid`` with the shared ``m_desc``, and replays on ``m_replay_valid`` with the shared reference and descriptor. The scheduler holds up to two grants per output bundle and shows the older one to a path only in a cycle in which that path can take it: the path is usable and has room, its ``s_desc_ready`` is high, no replay waits for it and its turn has come (below). Every new-flit offer is therefore taken in the cycle it is shown, and a link transmit whose payload buffers are full never keeps the shared bus from the other paths. When grants of several bundles can go, the bus takes them in round robin. For example, with both paths of bundle 0 full and path 2 of bundle 1 able to take a flit, bundle 1's grant goes to path 2 in that cycle while bundle 0's grant waits in its holding register. ``s_replay_grant`` pulses for the replay buffer whose request a link transmit took. The room of every path is registered in the scheduler. A path has room in cycle t when ``room_new`` was high in cycle t - 1 and the path took neither a new flit nor a replay in cycle t - 1, and room for a replay likewise with ``room_replay``. The registered room has not yet seen a take of the previous cycle, so the path sits out one cycle after each take. Nothing else takes a PSN entry or a data entry. A path in restart or down is not usable, which the scheduler sees without delay, and the replay buffer leaves a data entry whose read starts out of ``room_new`` for this reason, so a path never takes more than it has room for, and the PSN entry kept for replays stays free for them. A lone path loses no throughput by this, because link transmit takes at most one flit per block time in steady state.
 
-``out_room`` is a register. It is high in cycle t when, in cycle t - 1, one of the bundle's usable paths had room and at most one of the bundle's two holding registers was full after that cycle's grant and offer. The switch may grant the bundle in cycle t, and the grant arrives in cycle t + 1. The switch never grants one bundle in two cycles in a row, because its own grant is still in its output buffer, so the grant of cycle t - 1 is already counted and every grant finds a free holding register. The bundle can still take a grant every other cycle, as before.
+``out_room`` is a register. It is high in cycle t when, in cycle t - 1, one of the bundle's usable paths had room and at most one of the bundle's two holding registers was full after that cycle's grant and offer. The switch may grant the bundle in cycle t, and the grant arrives in cycle t + 1. The switch never grants one bundle in two cycles in a row, because its own grant is still in its output buffer, so the grant of cycle t - 1 is already counted and every grant finds a free holding register. The bundle can still take a grant every other cycle, as before. The top passes ``out_room`` to the switch only while the output bundle runs (neither requesting nor answering), one cycle behind the path manager's ``bundle_running``, and never in the cycle of a ``bundle_init`` or ``bundle_flush`` pulse. No new flit is therefore granted for a bundle during its initialization exchange, and grants made before it are dropped from the holding registers by the pulse.
 
 The path is picked by smooth weighted round robin over the path weights, which the scheduler registers, so a weight change applies one cycle late. The round is made of the bundle's usable paths with ``room_new``. Each of them gains its weight when the bundle's grant goes, and the picked path loses the round's total. A path of the round for which a replay waits cannot take the grant. Of the paths that can take the grant, the one with the highest score is picked, but a path whose score after the gain is negative is passed over while another path of the round has a score that is not, and the grant then waits for that path. The weights therefore bind when the heavy path is full for a moment: with weights 16 and 1 and both paths in the round, the light path takes about one grant in 17 however often the heavy path is busy. When no path of the round has a score that is not negative (the due path has just left the round), every path of the round may take the grant, so the bundle never stalls on its scores. A bundle shows no grant in a cycle in which one of its paths becomes usable or stops being usable. The round, the scores and the pick are therefore formed from the usable flags of the previous cycle, which equal the present ones whenever the bundle shows a grant, and a path that stops being usable is still kept from new flits in that cycle.
 

@@ -19,7 +19,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 This is release 1.0. Every feature of the requirements is built and joined at the top, the block carries traffic end to end, and no data corruption or hang is known. The CI checks pass (formal proofs, mutants, lint, tests, elaboration and coverage). The throughput, latency, accuracy and low-load targets are met, and the bad-path target is met once the path has turned DEGRADED. The top bench's smoke test passes on the whole block's netlist from unknown values. Three sign-off checks fail. The whole block misses 533 MHz in the timing report of its last full-size synthesis, the unit port budget of layout adds up to more than one period between two units, and the soft decoder's own logic outside its submodules is not laid out. One restart case of the design review (LF-3) can stall a path until a timeout ends it, under settings that the defaults rule out. These and the other open cases are listed under Known issues.
 
-The top-level bench runs 75 tests by seed in the simulator and in Verilator, from bring-up, loss and replay through the soft path, health and power, the register map, the review cases and the closure tests to eight seeds of a mixed random test (test plan, Top-level tests). On every seed the link-partner model checks its unused credits against the specification's bound, every control flit of the block against the rule for missing records and the PSNs of the block's frames, and every bench starts its flops and RAMs from a random state.
+The top-level bench runs 76 tests by seed in the simulator and in Verilator, from bring-up, loss and replay through the soft path, health and power, the register map, the review cases and the closure tests to eight seeds of a mixed random test (test plan, Top-level tests). On every seed the link-partner model checks its unused credits against the specification's bound, every control flit of the block against the rule for missing records and the PSNs of the block's frames, and every bench starts its flops and RAMs from a random state.
 
 | Part | Where | Tests |
 |---|---|---|
@@ -181,11 +181,12 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The replay buffer is built and tested at 4 entries alone. Inside `tro_path` its entry width stays at 5 bits, which the reduced top sizes of layout have not been built with.
 - The protocol models run to exhaustion only at small sizes, order the link-state word changes more strictly than the specification, check no bounded progress, and count the change counter modulo 4 in the message model (protocol models document).
 - The partner model's check of missing records learns a path's state from its power request, skips the first 400 cycles after a path powers down and cannot see the accept of a woken path. Its credit check reads the partner's own count, which is at most the store's, so a breach that never reaches the partner is not seen.
+- The link-partner model discards a data flit that arrives while its bundle is not running without marking its PSN, where the interface specification (Receive window and ACK records) and link receive mark it, unless a test sets `mark_idle_discards` as seed 120 does. On the other seeds a flit that the block sent too early would be replayed, not lost.
 - The partner model's check of an ACK base beyond the next PSN ignores a base that a late record can still carry (one within the `PSN_LOW` values of the last 384 to 512 cycles), so it catches less than it could.
 - `top_link` seed 117 waits for the queue to go idle as soon as the damaged blocks reach the block's port, before their verdicts, so `PENDING` can still read 0 there, and only its 600-cycle settle keeps the count check after the escalations. Seed 119 waits for the `ESCALATED` counts first.
 - The soft-path tests run at the line rate of 77.9% valid beats, because with every beat valid all 16 escalations of the overflow test overflow. The soft patterns in `dv/tests/cases` were checked against the model on the model's frames, not on the bench's, and the block's counters confirm each outcome at run time.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, `tro_crc32_*` and `tro_ram_sp_tile`) are not measured by `make coverage`. The `common_crc32` and `common_flit_check` benches and the top bench exercise them.
-- At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97, 99, 118 and 119 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
+- At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97, 99 and 118 to 120 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
 - A gate-level run from X has two limits that come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking those that no reset sets to power up with that value, so they never start unknown in the netlist, and reads that can pass the end of an array (link transmit's frame buffers, the 1R1W RAM wrapper's six-word flop form) give X in the RTL and any value in the netlist.
 
 ### Running the checks
