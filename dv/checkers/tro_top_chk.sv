@@ -61,7 +61,8 @@ module tro_top_chk #(
     input logic [BUNDLES-1:0] bundle_flush,
     input logic [BUNDLES-1:0] credit_cleared,
     input logic [BUNDLES*`TRO_VCS*`TRO_CREDIT_W-1:0] credit_count_tx,
-    input logic [PATHS*`TRO_SLOT_W-1:0] ctl_info_tx
+    input logic [PATHS*`TRO_SLOT_W-1:0] ctl_info_tx,
+    input logic [BUNDLES-1:0] bundle_running
 );
 
   // A gated slice holds the values of its last clock edge, so whatever it
@@ -161,6 +162,19 @@ module tro_top_chk #(
     end
   endgenerate
 
+  // A new flit goes to link transmit only while its bundle runs, so no
+  // data flit of a bundle starts during its initialization exchange
+  generate
+    for (gp = 0; gp < PATHS; gp++) begin : running_check
+      wire [`TRO_BUNDLE_ID_W-1:0] bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+
+      a_new_flit_running :
+      assert property (@(posedge clk) rst_n && desc_valid[gp] && desc_ready[gp] |->
+          bundle_running[bundle])
+      else $error("tro_top: path %0d takes a new flit while bundle %0d is not running", gp, bundle);
+    end
+  endgenerate
+
   // Cover: INIT_ACK offered on a path
   c_init_ack_offered :
   cover property (@(posedge clk) rst_n && (tx_enable & init_ack_offered) != '0);
@@ -222,5 +236,6 @@ bind tro_top tro_top_chk #(
     .bundle_flush      (bundle_flush),
     .credit_cleared    (credit_cleared),
     .credit_count_tx   (credit_count_tx),
-    .ctl_info_tx       (ctl_info_tx)
+    .ctl_info_tx       (ctl_info_tx),
+    .bundle_running    (bundle_running)
 );
