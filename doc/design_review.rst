@@ -850,4 +850,6 @@ Later findings
      - ``top_link`` seed 120 (fails on the RTL before the fix, with 53 to
        62 such flits in three of six rounds in the simulator), with the
        partner model marking the PSNs of the data it discards while not
-       running, as link receive does
+       running, as link receive does, and the top checker's
+       ``a_new_flit_running`` on every top seed (it fires on the RTL before
+       the fix in seed 120)
