@@ -819,9 +819,10 @@ Later findings
        in registers too. A registered record select in the path manager was
        tried as a second step and taken back, because the path manager
        then failed on its own. The full-size runs of this round gave -5.3
-       ps, -120.7 ps and -167.3 ps on intermediate trees and -53.5 ps (TNS
-       -280.8 ps) on the committed RTL, each time through other heavy nets
-       that synthesis left unbuffered, so the miss stays listed.
+       ps, -120.7 ps, -167.3 ps and -53.5 ps on intermediate trees and
+       -67.6 ps (TNS -852.6 ps) on the committed RTL, each time through
+       other heavy nets that synthesis left unbuffered, so the miss stays
+       listed.
      - The multipath scheduler checker's ``a_order_ahead``,
        ``a_offer_counted`` and ``a_bus_order`` (each catches planted faults
        on a copy of the RTL), ``top_link`` seeds 1, 3, 12, 93, 94, 98, 100
