@@ -1140,7 +1140,7 @@ equivalent.
      -
      - equivalent
    * - ``tro_top``
-     - 3,367,077
+     - 3,367,898
      - see below
      - not run
 
@@ -1219,11 +1219,11 @@ the committed RTL.
      - 57 s
      - 473 MB
    * - ``top_link`` 1
-     - whole block, 3,367,077 cells and 432 macros
+     - whole block, 3,367,898 cells and 432 macros
      - pass: 1,048 bench checks, every link up and the traffic delivered and
        checked by the scoreboard, 6,275 cycles after reset with no unknown
        control output, 11,717 transfers (``m_tx_valid`` beats and APB reads)
        with known fields
      -
-     - 117 s
+     - 103 s
      - 5.6 GB
