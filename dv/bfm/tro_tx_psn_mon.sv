@@ -15,6 +15,9 @@ package tro_tx_psn_pkg;
 
   longint flush_at[$];
 
+  // Flushes since the start, which clear() leaves alone
+  int flushes = 0;
+
   // Flits taken, new or replayed, with the PSN each gets
   longint take_at[$];
   logic [`TRO_PSN_W-1:0] take_psn[$];
@@ -88,7 +91,10 @@ module tro_tx_psn_mon (
       end
       offered_q = m_frame_valid && m_frame_beat == '0 && !m_frame_ready;
 
-      if (flush) flush_at.push_back(now);
+      if (flush) begin
+        flush_at.push_back(now);
+        flushes++;
+      end
       if (m_sent_valid) begin
         take_at.push_back(now);
         take_psn.push_back(next_psn);

@@ -77,6 +77,21 @@ endtask
 // cycles in which a flit taken by link transmit waits for its block, so in
 // some rounds the expiry closes the entry of a flit that the flush then
 // drops. That flit's PSN must go to the path's next data flit.
+// A round can bring a second initialization. A data flit that partner 0
+// sent just before its request, and that arrives after the block has
+// initialized, ends the block's answering before INIT_ACK goes out. The
+// partner goes on requesting, and the block initializes again once its
+// guard has run out, discarding what it took in between. Every flush of
+// path 0 therefore allows the loss of the flits taken before it.
+int release_timeout_flushes_seen = 0;
+bit release_timeout_arming = 1'b0;
+
+always @(posedge clk)
+  if (release_timeout_arming && tro_tx_psn_pkg::flushes != release_timeout_flushes_seen) begin
+    release_timeout_flushes_seen = tro_tx_psn_pkg::flushes;
+    u_scoreboard.allow_initialization_loss();
+  end
+
 task automatic release_timeout_flush();
   bit up;
   bit drained;
@@ -167,6 +182,8 @@ task automatic release_timeout_flush();
 
   tro_tx_psn_pkg::watch_bundle = 0;
   tro_tx_psn_pkg::watch_position = 0;
+  release_timeout_flushes_seen = tro_tx_psn_pkg::flushes;
+  release_timeout_arming = 1'b1;
   lead = RELEASE_TIMEOUT_LEAD_GUESS;
   correction = RELEASE_TIMEOUT_CORRECTION_GUESS;
   leads_learned = 0;
@@ -368,6 +385,7 @@ task automatic release_timeout_flush();
 
     while (release_timeout_now() < flush + RELEASE_TIMEOUT_SPACING) @(posedge clk);
   end
+  release_timeout_arming = 1'b0;
   drain("timeout flush", drained);
 
   reg_read(reg_bundle_cnt(0, CLOSURE_BCNT_INIT_DISCARD), discards);
