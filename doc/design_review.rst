@@ -854,3 +854,20 @@ Later findings
        running, as link receive does, and the top checker's
        ``a_new_flit_running`` on every top seed (it fires on the RTL before
        the fix in seed 120)
+   * - LF-28
+     - The partner sends a data flit just before it requests an
+       initialization, and skew between the paths lets the flit reach the
+       block after the block has initialized on the request. The flit ends
+       the block's answering, as any hard-decoded data flit does, before
+       ``INIT_ACK`` has gone out. The partner goes on requesting, the block
+       ignores its ``INIT`` words for the 1,024-cycle guard and then
+       initializes a second time, discarding the flits it took in between.
+     - A second initialization about 1,040 cycles late, with its discards
+       counted, no loss outside an initialization
+     - None. A data flit cannot tell that it was sent before the request,
+       and ending answering only on a word with ``INIT`` clear would drop
+       the partner's first data flits of the new numbering, which can still
+       show ``INIT`` for the 16 cycles of its hold (Answering row). The
+       block's behaviour follows the specification.
+     - ``top_link`` seed 118 in Verilator, whose scoreboard allows the loss
+       at every flush of path 0

@@ -790,7 +790,9 @@ RTL, seed 81 fails that assertion at each of its six initializations, with
        control flits get through again. Checks: in every round path 0's
        frames keep the PSN order across the flush and the first data flit
        after it carries the PSN named last; the partner model's PSN rules;
-       the scoreboard with the initializations' discards allowed; at least
+       the scoreboard with the discards of every initialization allowed,
+       also of a second one that a data flit sent before the request can
+       bring by ending the block's answering early; at least
        one round with control flits naming N up to the flush, no data flit
        N started, and ``TIMEOUT`` of path 0 rising between a read after
        the first of them and a read ended by the flush; and at least one

@@ -160,6 +160,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - An up end that answers because another path's link-state word shows `RESTART` is neither modelled nor tested.
 - The partner model has no hold-off after DOWN and no wake timeout, and keeps its transmit stream across a DOWN, so the bench reaches the case of seed 97 more easily than a real partner would.
 - The specification's rule for a missing record leaves out a path in STANDBY (design review, LF-4), which the unit interfaces cover.
+- A data flit that the partner sent just before it requested an initialization, and that reaches the block after the block has initialized, ends the block's answering before `INIT_ACK` goes out, as the interface specification's Answering row asks of any hard-decoded data flit. The partner then goes on requesting, and the block initializes again once its 1,024-cycle guard has run out, discarding and counting the flits it took in between. `top_link` seed 118 met this in one of its 40 rounds in Verilator, where the block's control flits carried `INIT_ACK` only about 1,040 cycles after the flush and the next round's flush waited for the guard, and its scoreboard now allows the loss at every flush of path 0. The cause was read from those figures and the specification, not traced flit by flit, and no fix was made.
 - A follower that applies a park intent while its load is high does not drain when its load falls later, because the leader's word is unchanged. The leader cancels after `DRAIN_LIMIT` and tries again, and the closure tests wait for two quiet load windows before they withhold words for this reason.
 - The path manager's ACK event that ends a run of replay timeouts is approximate. An acknowledgment carried only in the map bits does not count, and late records on other paths can give an extra event for about 240 cycles after real progress.
 - A replay waits to wake a second parked path while another path of its bundle is WAKING, which can delay it by up to the wake timeout if that path never comes up.
