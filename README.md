@@ -147,6 +147,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The proofs of the soft flit check, link receive and its payload RAM, link transmit (these three in `make eq` as well) and the switch scheduler at its reduced size take every x of the unit's RTL as any value, so they say nothing of what the netlist gives there. The reads past an array are the only such x the proofs reported, and that they never happen is asserted in simulation only (soft flit check, link receive), rests on reading the RTL (link transmit) or concerns slots and bundles that the reduced size does not have (switch scheduler, layout flow document, Layout by unit).
 - The clock gate's equivalence proof runs with the glitch rule off.
 - The whole block was not proved equal to its netlist, because the proof's memory would far exceed the machine's (layout flow document, Equivalence).
+- The top's own logic outside its units (the switch room held back during an initialization exchange, the discard and overflow counts, the replay data bus) and the path slice lie outside every layout unit and every equivalence proof. Only the whole block's synthesis and its gate-level smoke test cover them after synthesis.
 - The SRAM macro shapes fit poorly. A lane's deskew buffer uses 24 of 128 words, because only the 1R1W register file gives a 512-bit write and read every cycle and its 64-bit width sets eight macros a lane, and a soft hold bank uses 24 of 64 words, because the two banks let an escalation copy read one while arrivals write the other.
 - The write-mask polarity of the 1R1W SRAM macro is not given by its Liberty or LEF. The RAM wrapper and its model assume that a one writes the bit, and if that is wrong no 1R1W write lands in silicon.
 
