@@ -64,7 +64,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Replay buffer formal proof at 4 data entries | proved | no loss, no duplicate replay, request, mark lag, free report and PSN bounds, with `PSN_LOW` held at the PSN that link transmit names, bounded at depth 11 (12 in `make formal-deep`); replay offers (at most 3 others, within 10 cycles) unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock; ownership, data and order hold | all four to exhaustion with deadlock detection and a liveness property, 676,895, 291,380, 748,812 and 11,652 states in 289, 101, 237 and 1 s on a loaded machine | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed, M13 and M35 waived as equivalent | `make mutants` |
-| Line and branch coverage | 90% each | lines 99.2% (4,520 of 4,556), branches 98.9% (1,487 of 1,504), over 132 Verilator runs of 16 benches; 331 of 336 covergroup bins and cover properties hit, the other five listed with reasons in `dv/coverage_gaps` | `make coverage` |
+| Line and branch coverage | 90% each | lines 99.2% (4,570 of 4,608), branches 98.7% (1,495 of 1,514), over 136 Verilator runs of 16 benches; 334 of 339 covergroup bins and cover properties hit, the other five listed with reasons in `dv/coverage_gaps` | `make coverage` |
 
 What each test and proof checks and assumes is given in the test plan. M13 survives because the slot's output bundle is written before it is read, and M35 shifts only the receive adapter's word counter before lock, which is shown by reasoning and not by proof.
 
@@ -78,16 +78,16 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 | Product-code encoder | 52 of 52 (100.0%) | 24 of 24 (100.0%) |
 | Link receive | 334 of 334 (100.0%) | 147 of 148 (99.3%) |
 | Link transmit | 238 of 253 (94.1%) | 130 of 134 (97.0%) |
-| Replay buffer | 373 of 373 (100.0%) | 130 of 130 (100.0%) |
+| Replay buffer | 380 of 380 (100.0%) | 130 of 130 (100.0%) |
 | Escalation queue | 242 of 247 (98.0%) | 70 of 70 (100.0%) |
 | Soft decoder | 437 of 439 (99.5%) | 136 of 136 (100.0%) |
 | Soft flit check | 143 of 143 (100.0%) | 54 of 54 (100.0%) |
 | Flit store | 615 of 625 (98.4%) | 174 of 174 (100.0%) |
 | Switch scheduler | 291 of 291 (100.0%) | 70 of 70 (100.0%) |
-| Multipath scheduler | 322 of 324 (99.4%) | 55 of 58 (94.8%) |
+| Multipath scheduler | 362 of 364 (99.5%) | 63 of 66 (95.5%) |
 | Path manager | 567 of 569 (99.6%) | 151 of 160 (94.4%) |
 | Register block | 243 of 243 (100.0%) | 74 of 74 (100.0%) |
-| Top and path slice | 133 of 133 (100.0%) | 30 of 30 (100.0%) |
+| Top and path slice | 138 of 138 (100.0%) | 32 of 32 (100.0%) |
 
 ### Timing at 533 MHz
 
@@ -129,7 +129,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). The top bench's Verilator build needs about 7 minutes on eight free cores, so CI starts every check at a lower priority and gives the Verilator builds theirs back. `make test` runs the mixed random seeds in a short window with every event and check of the full run. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-The last run from a fresh clone, with an empty HOME, on eight cores of an otherwise idle machine and on the RTL as committed, took 27 min 04 s of wall clock. It counted 734 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 378, elab 24 and coverage 172), with the two listed `link_rx` seed 3 runs reported apart.
+The last run from a fresh clone, with an empty HOME, on eight cores and on the RTL as committed, took 58 min 30 s of wall clock, against the aim of half an hour, with one other top-bench Verilator run on the machine in its first five minutes. It counted 746 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 386, elab 24 and coverage 176), with the two listed `link_rx` seed 3 runs reported apart.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -193,6 +193,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Running the checks
 
-- CI meets its half-hour aim only on a machine of its own. On a machine shared with layouts and simulations it has taken 47 to 55 minutes, and the simulator runs of the top bench's seeds and the top mutants fill most of it. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI misses its half-hour aim. The last fresh-clone run took 58 min 30 s on eight cores of a nearly idle machine, where a run with three fewer top-level tests had taken 27 min 04 s, and the simulator runs of the top bench's seeds (the release tests of seeds 118 to 120 take 2 to 6 minutes each) and the top mutants fill most of it. The run stays well inside CI's two-hour limit. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output. It was not seen at a load average under 20.
 - Verilator's generated makefile names the two outputs of the soft decoders' line unit block as two targets of one rule, so a parallel build can verilate it twice at once and a compile can read a header being written. A CI run that meets this race fails every Verilator seed of the top bench, and starting it again passes.
