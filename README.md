@@ -193,6 +193,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Running the checks
 
-- CI misses its half-hour aim. The last fresh-clone run took 58 min 30 s on eight cores of a nearly idle machine, where a run with three fewer top-level tests had taken 27 min 04 s, and the simulator runs of the top bench's seeds (the release tests of seeds 118 to 120 take 2 to 6 minutes each) and the top mutants fill most of it. The run stays well inside CI's two-hour limit. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI misses its half-hour aim. The last fresh-clone run took 58 min 30 s on eight cores of a nearly idle machine, and the simulator runs of the top bench's seeds (the release tests of seeds 118 to 120 take 2 to 6 minutes each) and the top mutants fill most of it. The run stays well inside CI's two-hour limit. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output. It was not seen at a load average under 20.
 - Verilator's generated makefile names the two outputs of the soft decoders' line unit block as two targets of one rule, so a parallel build can verilate it twice at once and a compile can read a header being written. A CI run that meets this race fails every Verilator seed of the top bench, and starting it again passes.
