@@ -818,7 +818,7 @@ Later findings
        picks exactly as before. The bus order of the held grants is kept
        in registers too. A registered record select in the path manager was
        tried as a second step and taken back, because the path manager
-       then failed on its own. The full-size runs of this round gave -5.3
+       then failed on its own. The full-size runs on the change gave -5.3
        ps, -120.7 ps, -167.3 ps and -53.5 ps on intermediate trees and
        -67.6 ps (TNS -852.6 ps) on the committed RTL, each time through
        other heavy nets that synthesis left unbuffered, so the miss stays

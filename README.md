@@ -137,7 +137,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Timing and layout
 
-- Full-size timing is not closed. On the RTL as committed the whole block misses 533 MHz by 67.6 ps in the timing report of `make synth` (TNS -852.6 ps, 20 ps in the estimate), more than the 48.9 ps listed for the previous release. The full-size runs of this round, on trees that differed only in the multipath scheduler, the replay buffer window and the top's room gate, gave -5.3 ps, -120.7 ps, -167.3 ps, -53.5 ps and -67.6 ps, each time through other heavy nets that synthesis leaves unbuffered (a score register, the path manager's registered positions, a replay buffer's next PSN, a flit store stage register), so the spread between runs is larger than the margin and no single RTL fix has held (design review, LF-23 and LF-26). No layout of the whole block confirms these figures.
+- Full-size timing is not closed. On the RTL as committed the whole block misses 533 MHz by 67.6 ps in the timing report of `make synth` (TNS -852.6 ps, 20 ps in the estimate), more than the 48.9 ps listed for the previous release. Full-size runs on trees that differed only in the multipath scheduler, the replay buffer window and the top's room gate gave -5.3 ps, -120.7 ps, -167.3 ps, -53.5 ps and -67.6 ps, each time through other heavy nets that synthesis leaves unbuffered (a score register, the path manager's registered positions, a replay buffer's next PSN, a flit store stage register), so the spread between runs is larger than the margin and no single RTL fix has held (design review, LF-23 and LF-26). No layout of the whole block confirms these figures.
 - The unit port budget of layout adds up to 140% of the period. Every input arrives at 30% and every output is due by 70% (layout flow document, Constraints and port budget), so layout does not time the paths between units and only the whole block's flat synthesis does. Making the budgets add up to one period would change every unit's constraints and need all 41 layout units laid out again, which was not done.
 - Seven units have less than the 25 ps of setup slack in synthesis's estimate that we aim for as margin for the whole block: the product-code encoder, link transmit, the flit store, the multipath scheduler, the soft decoder, the path manager and the hard decoder, and the path manager and the replay buffer in the timing report too (layout flow document, Synthesis by unit). Synthesis builds a unit just fast enough, and the figures move with small edits, by some 20 ps in the path manager and from -117.4 to 100.6 ps in the flit store's timing report over five forms of its last change that are equal in function.
 - Layout does not cover the soft decoder's own logic, its array (155,834 cells of flops with no submodule or size parameter) included. Laying it out would need placed submodules with abstracts, which this flow does not build, or one run of 366,698 cells (layout flow document, Units and sizes).
