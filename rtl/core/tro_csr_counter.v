@@ -5,15 +5,16 @@
 // increment by the carry. The increment comes from registers alone, so an
 // event input sees a short adder and a select on its way to the register.
 module tro_csr_counter #(
-    parameter STEP_W = 8
+    parameter STEP_W = 8,
+    parameter WRITE_COPIES = 2
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire [STEP_W-1:0] step,
 
-    // Register write of the access phase
-    input wire                       write,
+    // Register write of the access phase, as equal copies of one select
+    input wire [WRITE_COPIES-1:0] write,
     input wire [`TRO_APB_DATA_W-1:0] write_value,
 
     output wire [`TRO_APB_DATA_W-1:0] count,
@@ -23,11 +24,19 @@ module tro_csr_counter #(
   localparam COUNT_W = `TRO_APB_DATA_W;
   localparam HIGH_W = COUNT_W - STEP_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam COPY_W = (COUNT_W + WRITE_COPIES - 1) / WRITE_COPIES;
 
-  reg [COUNT_W-1:0] count_reg;
+  reg  [COUNT_W-1:0] count_reg;
 
-  // A write replaces the old value, and the step of the same cycle still adds
-  wire [COUNT_W-1:0] base = write ? write_value : count_reg;
+  // A write replaces the old value, and the step of the same cycle still adds.
+  // Each copy of the write select takes COPY_W bits.
+  wire [COUNT_W-1:0] base;
+  genvar index;
+  generate
+    for (index = 0; index < COUNT_W; index = index + 1) begin : g_bit
+      assign base[index] = write[index/COPY_W] ? write_value[index] : count_reg[index];
+    end
+  endgenerate
 
   // Low part with the step
   wire [STEP_W:0] low_sum = {1'b0, base[STEP_W-1:0]} + {1'b0, step};

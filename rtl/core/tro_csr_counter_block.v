@@ -7,9 +7,10 @@
 module tro_csr_counter_block #(
     parameter GROUPS = 8,
     parameter STRIDE = 16,
-    parameter COUNT  = 15,
+    parameter COUNT = 15,
     parameter SPAN_W = 7,
-    parameter STEP_W = 8
+    parameter STEP_W = 8,
+    parameter WRITE_COPIES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,6 +37,7 @@ module tro_csr_counter_block #(
 
   wire [COUNTERS*DATA_W-1:0] counts;
   wire [COUNTERS-1:0] counter_reached;
+  wire [COUNTERS*WRITE_COPIES-1:0] write_selects;
   wire [SPAN*DATA_W-1:0] read_words;
   wire [SPAN-1:0] present;
 
@@ -48,23 +50,29 @@ module tro_csr_counter_block #(
         localparam SLOT = group * STRIDE + counter;
         if (group < GROUPS && counter < COUNT) begin : g_present
           // The write is decoded a cycle ahead, which keeps the decode off
-          // the path through the counter adder
-          reg write_reg;
+          // the path through the counter adder. It is registered in copies
+          // that split the bits of the count between them, because one
+          // register is too slow to drive all of them. Keep stops synthesis
+          // from joining the copies.
+          (* keep *) reg [WRITE_COPIES-1:0] write_reg;
           always @(posedge clk) begin
             if (!rst_n) begin
-              write_reg <= 1'b0;
+              write_reg <= {WRITE_COPIES{1'b0}};
             end else begin
-              write_reg <= write && slot == SLOT;
+              write_reg <= {WRITE_COPIES{write && slot == SLOT}};
             end
           end
 
+          assign write_selects[DENSE*WRITE_COPIES+:WRITE_COPIES] = write_reg;
+
           tro_csr_counter #(
-              .STEP_W(STEP_W)
+              .STEP_W      (STEP_W),
+              .WRITE_COPIES(WRITE_COPIES)
           ) u_counter (
               .clk        (clk),
               .rst_n      (rst_n),
               .step       (steps[DENSE*STEP_W+:STEP_W]),
-              .write      (write_reg),
+              .write      (write_selects[DENSE*WRITE_COPIES+:WRITE_COPIES]),
               .write_value(write_value),
               .count      (counts[DENSE*DATA_W+:DATA_W]),
               .reached    (counter_reached[DENSE])

@@ -89,6 +89,7 @@ module tro_csr_counters #(
   localparam STEP_W = `TRO_CORRECTED_W;
   localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
   localparam SMALL_STEP_W = 4;
+  localparam WRITE_COPIES = 2;
 
   // Path counter numbers
   localparam CNT_CORRECTED = 0;
@@ -217,9 +218,10 @@ module tro_csr_counters #(
   tro_csr_counter_block #(
       .GROUPS(PATHS),
       .STRIDE(PATH_CNT_STRIDE),
-      .COUNT (PATH_CNT_COUNT),
+      .COUNT(PATH_CNT_COUNT),
       .SPAN_W(PATH_CNT_SPAN_W),
-      .STEP_W(STEP_W)
+      .STEP_W(STEP_W),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_path_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -235,9 +237,10 @@ module tro_csr_counters #(
   tro_csr_counter_block #(
       .GROUPS(BUNDLES),
       .STRIDE(BUNDLE_CNT_STRIDE),
-      .COUNT (BUNDLE_CNT_COUNT),
+      .COUNT(BUNDLE_CNT_COUNT),
       .SPAN_W(BUNDLE_CNT_SPAN_W),
-      .STEP_W(AMOUNT_W)
+      .STEP_W(AMOUNT_W),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_bundle_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -253,9 +256,10 @@ module tro_csr_counters #(
   tro_csr_counter_block #(
       .GROUPS(PATHS),
       .STRIDE(RX_CNT_STRIDE),
-      .COUNT (RX_CNT_COUNT),
+      .COUNT(RX_CNT_COUNT),
       .SPAN_W(RX_CNT_SPAN_W),
-      .STEP_W(SMALL_STEP_W)
+      .STEP_W(SMALL_STEP_W),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_rx_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -268,13 +272,16 @@ module tro_csr_counters #(
       .reached    (rx_reached)
   );
 
-  // Escalation refusals of all paths
-  reg esc_write_reg;
+  // Escalation refusals of all paths. The write select is copied as in the
+  // counter blocks.
+  wire esc_write = counter_write && select_global && global_offset == `TRO_CSR_ESC_REFUSED_WORD;
+
+  (* keep *) reg [WRITE_COPIES-1:0] esc_write_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      esc_write_reg <= 1'b0;
+      esc_write_reg <= {WRITE_COPIES{1'b0}};
     end else begin
-      esc_write_reg <= counter_write && select_global && global_offset == `TRO_CSR_ESC_REFUSED_WORD;
+      esc_write_reg <= {WRITE_COPIES{esc_write}};
     end
   end
 
@@ -284,7 +291,8 @@ module tro_csr_counters #(
   // The refusal count takes the bundle counters' step width, which keeps the
   // carry into the high part short
   tro_csr_counter #(
-      .STEP_W(AMOUNT_W)
+      .STEP_W      (AMOUNT_W),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_esc_refused (
       .clk        (clk),
       .rst_n      (rst_n),
