@@ -1,12 +1,15 @@
 `include "tro_defs.vh"
+`include "tro_csr_map.vh"
 
 // Checker for tro_csr: APB handshake with its wait state, response timing,
-// interrupt bits and their events, status reads, settings on their ports, and
-// the counters against a shadow copy kept from the bus and the steps.
+// interrupt bits and their events, status reads, settings on their ports, the
+// counters against a shadow copy kept from the bus and the steps, and the
+// copies of the counters' write selects.
 // Reset is synchronous, so properties are qualified with rst_n as sampled.
 module tro_csr_chk #(
-    parameter PATHS   = `TRO_PATHS,
-    parameter BUNDLES = `TRO_BUNDLES
+    parameter PATHS        = `TRO_PATHS,
+    parameter BUNDLES      = `TRO_BUNDLES,
+    parameter WRITE_COPIES = 2
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -90,7 +93,20 @@ module tro_csr_chk #(
     input logic [PATHS*2*4-1:0] rx_steps,
     input logic [PATHS*2*`TRO_APB_DATA_W-1:0] rx_counts,
     input logic [3:0] esc_refused_step,
-    input logic [`TRO_APB_DATA_W-1:0] esc_refused_count
+    input logic [`TRO_APB_DATA_W-1:0] esc_refused_count,
+
+    // Counter write decodes and the registered copies of their selects
+    input logic path_write,
+    input logic [`TRO_CSR_PATH_CNT_SPAN_W-1:0] path_slot,
+    input logic [PATHS*15*WRITE_COPIES-1:0] path_write_selects,
+    input logic bundle_write,
+    input logic [`TRO_CSR_BUNDLE_CNT_SPAN_W-1:0] bundle_slot,
+    input logic [BUNDLES*5*WRITE_COPIES-1:0] bundle_write_selects,
+    input logic rx_write,
+    input logic [`TRO_CSR_RX_CNT_SPAN_W-1:0] rx_slot,
+    input logic [PATHS*2*WRITE_COPIES-1:0] rx_write_selects,
+    input logic esc_write,
+    input logic [WRITE_COPIES-1:0] esc_write_selects
 );
 
   localparam int DataW = `TRO_APB_DATA_W;
@@ -325,6 +341,42 @@ module tro_csr_chk #(
     assert property (@(posedge clk) rst_n |-> counts[counter] == shadow[counter])
     else $error("tro_csr: counter %0d holds %h, expected %h", counter, counts[counter], shadow[counter]);
   end
+
+  // Every copy of a counter's write select equals the decode it is
+  // registered from
+  for (genvar counter = 0; counter < PathCounters; counter++) begin : g_path_write
+    localparam int Slot = (counter / PathCounterCount) * 16 + counter % PathCounterCount;
+    a_path_write_copies :
+    assert property (@(posedge clk) rst_n |->
+        path_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
+        {WRITE_COPIES{$past(rst_n && path_write && path_slot == Slot)}})
+    else $error("tro_csr: write select copies %b of path counter %0d", $sampled(
+        path_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
+  end
+
+  for (genvar counter = 0; counter < BundleCounters; counter++) begin : g_bundle_write
+    localparam int Slot = (counter / BundleCounterCount) * 8 + counter % BundleCounterCount;
+    a_bundle_write_copies :
+    assert property (@(posedge clk) rst_n |->
+        bundle_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
+        {WRITE_COPIES{$past(rst_n && bundle_write && bundle_slot == Slot)}})
+    else $error("tro_csr: write select copies %b of bundle counter %0d", $sampled(
+        bundle_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
+  end
+
+  for (genvar counter = 0; counter < RxCounters; counter++) begin : g_rx_write
+    a_rx_write_copies :
+    assert property (@(posedge clk) rst_n |->
+        rx_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
+        {WRITE_COPIES{$past(rst_n && rx_write && rx_slot == counter)}})
+    else $error("tro_csr: write select copies %b of receive counter %0d", $sampled(
+        rx_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
+  end
+
+  a_esc_write_copies :
+  assert property (@(posedge clk) rst_n |->
+      esc_write_selects == {WRITE_COPIES{$past(rst_n && esc_write)}})
+  else $error("tro_csr: write select copies %b of the refusal counter", $sampled(esc_write_selects));
 
   logic [DataW-1:0] counter_at_access;
   logic [7:0] irq_raw_at_access;
@@ -605,5 +657,16 @@ bind tro_csr tro_csr_chk #(
     .rx_steps             (counters.rx_steps),
     .rx_counts            (counters.u_rx_counters.counts),
     .esc_refused_step     (ev_esc_refused),
-    .esc_refused_count    (counters.esc_refused_count)
+    .esc_refused_count    (counters.esc_refused_count),
+    .path_write           (counters.u_path_counters.write),
+    .path_slot            (counters.u_path_counters.slot),
+    .path_write_selects   (counters.u_path_counters.write_selects),
+    .bundle_write         (counters.u_bundle_counters.write),
+    .bundle_slot          (counters.u_bundle_counters.slot),
+    .bundle_write_selects (counters.u_bundle_counters.write_selects),
+    .rx_write             (counters.u_rx_counters.write),
+    .rx_slot              (counters.u_rx_counters.slot),
+    .rx_write_selects     (counters.u_rx_counters.write_selects),
+    .esc_write            (counters.esc_write),
+    .esc_write_selects    (counters.esc_write_reg)
 );
