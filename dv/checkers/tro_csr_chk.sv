@@ -116,6 +116,9 @@ module tro_csr_chk #(
   localparam int BundleCounterCount = 5;
   localparam int RxCounterCount = 2;
   localparam int SmallStepW = 4;
+  localparam int PathSlotW = `TRO_CSR_PATH_CNT_SPAN_W;
+  localparam int BundleSlotW = `TRO_CSR_BUNDLE_CNT_SPAN_W;
+  localparam int RxSlotW = `TRO_CSR_RX_CNT_SPAN_W;
   localparam int PathCounters = PATHS * PathCounterCount;
   localparam int BundleCounters = BUNDLES * BundleCounterCount;
   localparam int RxCounters = PATHS * RxCounterCount;
@@ -349,7 +352,7 @@ module tro_csr_chk #(
     a_path_write_copies :
     assert property (@(posedge clk) rst_n |->
         path_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
-        {WRITE_COPIES{$past(rst_n && path_write && path_slot == Slot)}})
+        {WRITE_COPIES{$past(rst_n && path_write && path_slot == PathSlotW'(Slot))}})
     else $error("tro_csr: write select copies %b of path counter %0d", $sampled(
         path_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
   end
@@ -359,7 +362,7 @@ module tro_csr_chk #(
     a_bundle_write_copies :
     assert property (@(posedge clk) rst_n |->
         bundle_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
-        {WRITE_COPIES{$past(rst_n && bundle_write && bundle_slot == Slot)}})
+        {WRITE_COPIES{$past(rst_n && bundle_write && bundle_slot == BundleSlotW'(Slot))}})
     else $error("tro_csr: write select copies %b of bundle counter %0d", $sampled(
         bundle_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
   end
@@ -368,7 +371,7 @@ module tro_csr_chk #(
     a_rx_write_copies :
     assert property (@(posedge clk) rst_n |->
         rx_write_selects[counter*WRITE_COPIES+:WRITE_COPIES] ==
-        {WRITE_COPIES{$past(rst_n && rx_write && rx_slot == counter)}})
+        {WRITE_COPIES{$past(rst_n && rx_write && rx_slot == RxSlotW'(counter))}})
     else $error("tro_csr: write select copies %b of receive counter %0d", $sampled(
         rx_write_selects[counter*WRITE_COPIES+:WRITE_COPIES]), counter);
   end
