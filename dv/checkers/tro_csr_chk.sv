@@ -9,7 +9,7 @@
 module tro_csr_chk #(
     parameter PATHS        = `TRO_PATHS,
     parameter BUNDLES      = `TRO_BUNDLES,
-    parameter WRITE_COPIES = 2
+    parameter WRITE_COPIES = 3
 ) (
     input logic                       clk,
     input logic                       rst_n,

@@ -6,7 +6,7 @@
 // event input sees a short adder and a select on its way to the register.
 module tro_csr_counter #(
     parameter STEP_W = 8,
-    parameter WRITE_COPIES = 2
+    parameter WRITE_COPIES = 3
 ) (
     input wire clk,
     input wire rst_n,

@@ -10,7 +10,7 @@ module tro_csr_counter_block #(
     parameter COUNT = 15,
     parameter SPAN_W = 7,
     parameter STEP_W = 8,
-    parameter WRITE_COPIES = 2
+    parameter WRITE_COPIES = 3
 ) (
     input wire clk,
     input wire rst_n,

@@ -89,7 +89,7 @@ module tro_csr_counters #(
   localparam STEP_W = `TRO_CORRECTED_W;
   localparam AMOUNT_W = `TRO_EVENT_AMOUNT_W;
   localparam SMALL_STEP_W = 4;
-  localparam WRITE_COPIES = 2;
+  localparam WRITE_COPIES = 3;
 
   // Path counter numbers
   localparam CNT_CORRECTED = 0;
