@@ -84,7 +84,11 @@ module tro_flit_store_chk #(
     input logic commit_valid_reg,
     input logic [16:0] commit_desc_reg,
     input logic [WINDOW-1:0] commit_hot_reg,
-    input logic [BUNDLES-1:0] credit_init_reg
+    input logic [BUNDLES-1:0] credit_init_reg,
+    input logic [2*7-1:0] stage_valid_reg,
+    input logic [2*7-1:0] stage_write_reg,
+    input logic [2*7*4-1:0] stage_agent_reg,
+    input logic [PATHS*2*6*16-1:0] rd_hit_reg
 );
 
   localparam int STREAMS = BUNDLES * 2;
@@ -447,6 +451,35 @@ module tro_flit_store_chk #(
   a_pulse_after_read :
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
+
+  // Read hits, decoded a stage ahead and copied per 32 data bits, against
+  // the stages that read the banks' words last cycle
+  logic [PATHS*2*6*16-1:0] rd_hit_expect;
+  logic [PATHS-1:0] rd_valid_expect;
+
+  always_comb begin
+    rd_valid_expect = '0;
+    for (int path = 0; path < PATHS; path++) begin
+      for (int group = 0; group < 2; group++) begin
+        for (int beat = 0; beat < 6; beat++) begin
+          automatic int stage = group * 7 + beat + 1;
+          automatic logic hit = stage_valid_reg[stage] && !stage_write_reg[stage] &&
+              (int'(stage_agent_reg[stage*4+:4]) == path);
+          rd_hit_expect[((path*2+group)*6+beat)*16+:16] = {16{hit}};
+          rd_valid_expect[path] = rd_valid_expect[path] || hit;
+        end
+      end
+    end
+  end
+
+  a_rd_hit_copies :
+  assert property (@(posedge clk) rst_n |-> rd_hit_reg == rd_hit_expect)
+  else $error("tro_flit_store: read hit copies differ from the bank stages");
+
+  a_rd_valid_hits :
+  assert property (@(posedge clk) rst_n |-> s_rd_valid == rd_valid_expect)
+  else $error("tro_flit_store: read valid %b differs from the bank stages' %b",
+              $sampled(s_rd_valid), $sampled(rd_valid_expect));
 
   // A handshake or an unrouted discard is marked in the slot table a cycle
   // late. The slot must still be held then, and no pulse may come in that
@@ -998,5 +1031,9 @@ bind tro_flit_store tro_flit_store_chk #(
     .commit_valid_reg   (commit_valid_reg),
     .commit_desc_reg    (commit_desc_reg),
     .commit_hot_reg     (commit_hot_reg),
-    .credit_init_reg    (credit_init_reg)
+    .credit_init_reg    (credit_init_reg),
+    .stage_valid_reg    (u_banks.stage_valid_reg),
+    .stage_write_reg    (u_banks.stage_write_reg),
+    .stage_agent_reg    (u_banks.stage_agent_reg),
+    .rd_hit_reg         (u_banks.hit_reg)
 );

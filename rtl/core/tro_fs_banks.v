@@ -128,33 +128,83 @@ module tro_fs_banks #(
     end
   endgenerate
 
-  // Read words to their readers, one word per reader a cycle
-  reg [PATHS-1:0] rd_valid;
-  reg [PATHS*BEAT_W-1:0] rd_data;
-  reg hit;
+  // Read words to their readers, one word per reader a cycle. The hit of a
+  // path on a bank is decoded from the stage before and held in flops, one
+  // copy per 32 data bits, because a single hit net would drive every bit of
+  // the word. The keep attribute stops synthesis from merging the copies.
+  localparam COPY_W = 32;
+  localparam COPIES = (BEAT_W + COPY_W - 1) / COPY_W;
+  localparam HITS = PATHS * GROUPS * BEATS;
+
+  reg [HITS-1:0] hit_next;
+  reg [PATHS-1:0] rd_valid_next;
+  (* keep *) reg [HITS*COPIES-1:0] hit_reg;
+  reg [PATHS-1:0] rd_valid_reg;
 
   integer path_index;
   integer beat_index;
+  integer hit_index;
+  integer copy_index;
 
+  // Hits of the next cycle
   always @(*) begin
-    rd_valid = {PATHS{1'b0}};
-    rd_data  = {(PATHS * BEAT_W) {1'b0}};
+    rd_valid_next = {PATHS{1'b0}};
     for (path_index = 0; path_index < PATHS; path_index = path_index + 1) begin
       for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
         for (beat_index = 0; beat_index < BEATS; beat_index = beat_index + 1) begin
-          hit = stage_valid_reg[group_index*STAGES+beat_index+1] &&
-              !stage_write_reg[group_index*STAGES+beat_index+1] &&
-              (stage_agent_reg[(group_index*STAGES+beat_index+1)*AGENT_W+:AGENT_W] ==
+          hit_index = (path_index * GROUPS + group_index) * BEATS + beat_index;
+          hit_next[hit_index] = stage_valid_reg[group_index*STAGES+beat_index] &&
+              !stage_write_reg[group_index*STAGES+beat_index] &&
+              (stage_agent_reg[(group_index*STAGES+beat_index)*AGENT_W+:AGENT_W] ==
                path_index[AGENT_W-1:0]);
-          rd_valid[path_index] = rd_valid[path_index] || hit;
-          rd_data[path_index*BEAT_W+:BEAT_W] = rd_data[path_index*BEAT_W+:BEAT_W] |
-              ({BEAT_W{hit}} & bank_rdata[(group_index*BEATS+beat_index)*BEAT_W+:BEAT_W]);
+          rd_valid_next[path_index] = rd_valid_next[path_index] || hit_next[hit_index];
         end
       end
     end
   end
 
-  assign s_rd_valid = rd_valid;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_reg <= {(HITS * COPIES) {1'b0}};
+      rd_valid_reg <= {PATHS{1'b0}};
+    end else begin
+      for (hit_index = 0; hit_index < HITS; hit_index = hit_index + 1) begin
+        for (copy_index = 0; copy_index < COPIES; copy_index = copy_index + 1) begin
+          hit_reg[hit_index*COPIES+copy_index] <= hit_next[hit_index];
+        end
+      end
+      rd_valid_reg <= rd_valid_next;
+    end
+  end
+
+  // Word select, each part of a word by its own copy of the hits
+  wire [PATHS*BEAT_W-1:0] rd_data;
+
+  genvar path;
+  genvar copy;
+  generate
+    for (path = 0; path < PATHS; path = path + 1) begin : g_reader
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_part
+        localparam LSB = copy * COPY_W;
+        localparam WIDTH = (BEAT_W - LSB < COPY_W) ? BEAT_W - LSB : COPY_W;
+
+        reg [WIDTH-1:0] part;
+        integer source;
+
+        always @(*) begin
+          part = {WIDTH{1'b0}};
+          for (source = 0; source < GROUPS * BEATS; source = source + 1) begin
+            part = part | ({WIDTH{hit_reg[(path*GROUPS*BEATS+source)*COPIES+copy]}} &
+                bank_rdata[source*BEAT_W+LSB+:WIDTH]);
+          end
+        end
+
+        assign rd_data[path*BEAT_W+LSB+:WIDTH] = part;
+      end
+    end
+  endgenerate
+
+  assign s_rd_valid = rd_valid_reg;
   assign s_rd_data  = rd_data;
 
 endmodule
