@@ -85,6 +85,7 @@ module tro_flit_store_chk #(
     input logic [16:0] commit_desc_reg,
     input logic [WINDOW-1:0] commit_hot_reg,
     input logic [BUNDLES-1:0] credit_init_reg,
+    input logic [3:0] commit_route_dest_reg,
     input logic [2*7-1:0] stage_valid_reg,
     input logic [2*7-1:0] stage_write_reg,
     input logic [2*7*4-1:0] stage_agent_reg,
@@ -451,6 +452,12 @@ module tro_flit_store_chk #(
   a_pulse_after_read :
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
+
+  // The route lookup's copy of the commit destination
+  a_commit_route_dest :
+  assert property (@(posedge clk) rst_n |-> commit_route_dest_reg == commit_desc_reg[16:13])
+  else $error("tro_flit_store: route copy %0d of commit destination %0d",
+              $sampled(commit_route_dest_reg), $sampled(commit_desc_reg[16:13]));
 
   // Read hits, decoded a stage ahead and copied per 32 data bits, against
   // the stages that read the banks' words last cycle
@@ -1032,6 +1039,7 @@ bind tro_flit_store tro_flit_store_chk #(
     .commit_desc_reg    (commit_desc_reg),
     .commit_hot_reg     (commit_hot_reg),
     .credit_init_reg    (credit_init_reg),
+    .commit_route_dest_reg(commit_route_dest_reg),
     .stage_valid_reg    (u_banks.stage_valid_reg),
     .stage_write_reg    (u_banks.stage_write_reg),
     .stage_agent_reg    (u_banks.stage_agent_reg),

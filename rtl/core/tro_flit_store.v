@@ -323,6 +323,11 @@ module tro_flit_store #(
   reg [SLOT_W-1:0] commit_slot_reg;
   reg [`TRO_COMMIT_W-1:0] commit_desc_reg;
   reg [WINDOW-1:0] commit_hot_reg;
+
+  // Copy of the commit destination for the route lookup alone. The
+  // destination is also written into every window entry, and the lookup
+  // should not wait behind that tree.
+  (* keep *) reg [`TRO_NODE_W-1:0] commit_route_dest_reg;
   reg [SLOT_W-1:0] commit_slot;
   reg [`TRO_COMMIT_W-1:0] commit_desc;
   reg commit_keep;
@@ -364,11 +369,12 @@ module tro_flit_store #(
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_reg <= 1'b0;
-      commit_done_reg  <= {WRITERS{1'b0}};
-      commit_keep_reg  <= 1'b0;
-      commit_slot_reg  <= {SLOT_W{1'b0}};
-      commit_desc_reg  <= {`TRO_COMMIT_W{1'b0}};
-      commit_hot_reg   <= {WINDOW{1'b0}};
+      commit_done_reg <= {WRITERS{1'b0}};
+      commit_keep_reg <= 1'b0;
+      commit_slot_reg <= {SLOT_W{1'b0}};
+      commit_desc_reg <= {`TRO_COMMIT_W{1'b0}};
+      commit_hot_reg <= {WINDOW{1'b0}};
+      commit_route_dest_reg <= {`TRO_NODE_W{1'b0}};
     end else begin
       commit_valid_reg <= commit_go;
       commit_done_reg  <= commit_choice & {WRITERS{commit_go}};
@@ -376,7 +382,8 @@ module tro_flit_store #(
         commit_keep_reg <= commit_keep;
         commit_slot_reg <= commit_slot;
         commit_desc_reg <= commit_desc;
-        commit_hot_reg  <= commit_hot;
+        commit_hot_reg <= commit_hot;
+        commit_route_dest_reg <= commit_desc[`TRO_COMMIT_DEST];
       end
     end
   end
@@ -404,6 +411,7 @@ module tro_flit_store #(
       .commit_keep           (commit_keep_reg),
       .commit_slot           (commit_slot_reg),
       .commit_desc           (commit_desc_reg),
+      .commit_route_dest     (commit_route_dest_reg),
       .commit_hot            (commit_hot_reg),
       .commit_outcome        (s_commit_outcome),
       .commit_stored         (commit_stored),

@@ -24,6 +24,7 @@ module tro_fs_reorder #(
     input  wire                      commit_keep,
     input  wire [`TRO_SLOT_ID_W-1:0] commit_slot,
     input  wire [ `TRO_COMMIT_W-1:0] commit_desc,
+    input  wire [   `TRO_NODE_W-1:0] commit_route_dest,
     input  wire [        WINDOW-1:0] commit_hot,
     output wire [`TRO_OUTCOME_W-1:0] commit_outcome,
     output wire                      commit_stored,
@@ -140,8 +141,8 @@ module tro_fs_reorder #(
     end
   end
 
-  // Commit route
-  wire [ROUTE_W-1:0] commit_route = route_reg[commit_dest*ROUTE_W+:ROUTE_W];
+  // Commit route, looked up with its own copy of the destination
+  wire [ROUTE_W-1:0] commit_route = route_reg[commit_route_dest*ROUTE_W+:ROUTE_W];
   wire [BUNDLE_W-1:0] commit_out_bundle = commit_route[BUNDLE_W-1:0];
   wire commit_route_ok = commit_route[BUNDLE_W] &&
       ({1'b0, commit_out_bundle} < BUNDLES[BUNDLE_W:0]) && bundle_usable[commit_out_bundle];
