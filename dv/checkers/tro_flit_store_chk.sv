@@ -41,8 +41,8 @@ module tro_flit_store_chk #(
     input logic [SLOTS*3-1:0] slot_state,
     input logic [SLOTS*3-1:0] table_state,
     input logic release_offer,
-    input logic release_mark_valid,
-    input logic [8:0] release_mark_slot,
+    input logic [15:0] release_mark_high,
+    input logic [31:0] release_mark_low,
     input logic discard_mark_valid,
     input logic [8:0] discard_mark_slot,
     input logic [SLOTS-1:0] credit_reg,
@@ -452,6 +452,29 @@ module tro_flit_store_chk #(
   a_pulse_after_read :
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
+
+  // Release mark of the last handshake, as the checker sees it
+  logic release_mark_valid;
+  logic [8:0] release_mark_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_mark_valid <= 1'b0;
+      release_mark_slot  <= '0;
+    end else begin
+      release_mark_valid <= m_rel_valid && m_rel_ready;
+      release_mark_slot  <= m_rel[8:0];
+    end
+  end
+
+  // The store decodes the mark a cycle ahead into one-hot halves
+  a_release_mark_decode :
+  assert property (@(posedge clk) rst_n |->
+      release_mark_high == (release_mark_valid ? 16'(1) << release_mark_slot[8:5] : 16'(0)) &&
+      release_mark_low == 32'(1) << release_mark_slot[4:0])
+  else $error("tro_flit_store: release mark halves %h and %h differ from slot %0d, valid %0b",
+              $sampled(release_mark_high), $sampled(release_mark_low),
+              $sampled(release_mark_slot), $sampled(release_mark_valid));
 
   // The route lookup's copy of the commit destination
   a_commit_route_dest :
@@ -995,8 +1018,8 @@ bind tro_flit_store tro_flit_store_chk #(
     .slot_state         (slot_state),
     .table_state        (state_reg),
     .release_offer      (release_offer),
-    .release_mark_valid (release_mark_valid_reg),
-    .release_mark_slot  (release_mark_slot_reg),
+    .release_mark_high  (release_mark_high_reg),
+    .release_mark_low   (release_mark_low_reg),
     .discard_mark_valid (discard_mark_valid_reg),
     .discard_mark_slot  (discard_mark_slot_reg),
     .credit_reg         (credit_reg),

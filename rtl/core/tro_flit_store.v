@@ -511,24 +511,47 @@ module tro_flit_store #(
   // own register and is decoded to every slot a cycle later. In that cycle
   // slot_state shows the new state to the table's readers. No pulse falls in
   // it, because the release is held while a pulse is pending.
-  reg release_mark_valid_reg;
-  reg [SLOT_W-1:0] release_mark_slot_reg;
   reg [BUNDLE_W-1:0] release_mark_bundle_reg;
   reg discard_mark_valid_reg;
   reg [SLOT_W-1:0] discard_mark_slot_reg;
   reg [SLOTS-1:0] release_mark_hot;
   reg [SLOTS-1:0] discard_mark_hot;
 
+  // The release mark is decoded a cycle ahead into two one-hot halves of the
+  // slot number, the handshake in the high half, so that no gate of the
+  // decode drives more than 32 slots.
+  localparam MARK_LOW_W = 5;
+  localparam MARK_LOW = 1 << MARK_LOW_W;
+  localparam MARK_HIGH = 1 << (SLOT_W - MARK_LOW_W);
+
+  wire release_fire = m_rel_valid && m_rel_ready;
+  wire [SLOT_W-1:0] release_slot = m_rel[`TRO_RELEASE_SLOT];
+  reg [MARK_HIGH-1:0] release_mark_high_reg;
+  reg [MARK_LOW-1:0] release_mark_low_reg;
+  integer mark_index;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_mark_valid_reg  <= 1'b0;
-      release_mark_slot_reg   <= {SLOT_W{1'b0}};
+      release_mark_high_reg <= {MARK_HIGH{1'b0}};
+      release_mark_low_reg  <= {{(MARK_LOW - 1) {1'b0}}, 1'b1};
+    end else begin
+      for (mark_index = 0; mark_index < MARK_HIGH; mark_index = mark_index + 1) begin
+        release_mark_high_reg[mark_index] <= release_fire &&
+            (release_slot[SLOT_W-1:MARK_LOW_W] == mark_index[SLOT_W-MARK_LOW_W-1:0]);
+      end
+      for (mark_index = 0; mark_index < MARK_LOW; mark_index = mark_index + 1) begin
+        release_mark_low_reg[mark_index] <=
+            (release_slot[MARK_LOW_W-1:0] == mark_index[MARK_LOW_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       release_mark_bundle_reg <= {BUNDLE_W{1'b0}};
       discard_mark_valid_reg  <= 1'b0;
       discard_mark_slot_reg   <= {SLOT_W{1'b0}};
     end else begin
-      release_mark_valid_reg  <= m_rel_valid && m_rel_ready;
-      release_mark_slot_reg   <= m_rel[`TRO_RELEASE_SLOT];
       release_mark_bundle_reg <= m_rel[`TRO_RELEASE_OUT_BUNDLE];
       discard_mark_valid_reg  <= release_discard;
       discard_mark_slot_reg   <= release_discard_slot;
@@ -537,8 +560,8 @@ module tro_flit_store #(
 
   always @(*) begin
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      release_mark_hot[slot_index] = release_mark_valid_reg &&
-          (release_mark_slot_reg == slot_index[SLOT_W-1:0]);
+      release_mark_hot[slot_index] = release_mark_high_reg[slot_index/MARK_LOW] &&
+          release_mark_low_reg[slot_index%MARK_LOW];
       discard_mark_hot[slot_index] = discard_mark_valid_reg &&
           (discard_mark_slot_reg == slot_index[SLOT_W-1:0]);
       if (release_mark_hot[slot_index]) begin
