@@ -43,8 +43,9 @@ module tro_flit_store_chk #(
     input logic release_offer,
     input logic [15:0] release_mark_high,
     input logic [31:0] release_mark_low,
-    input logic discard_mark_valid,
-    input logic [8:0] discard_mark_slot,
+    input logic [15:0] discard_mark_copies,
+    input logic [15:0] discard_mark_high,
+    input logic [31:0] discard_mark_low,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
     input logic [8:0] write_slot,
@@ -453,17 +454,23 @@ module tro_flit_store_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
 
-  // Release mark of the last handshake, as the checker sees it
+  // Release and discard marks of the last cycle, as the checker sees them
   logic release_mark_valid;
   logic [8:0] release_mark_slot;
+  logic discard_mark_valid;
+  logic [8:0] discard_mark_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_mark_valid <= 1'b0;
       release_mark_slot  <= '0;
+      discard_mark_valid <= 1'b0;
+      discard_mark_slot  <= '0;
     end else begin
       release_mark_valid <= m_rel_valid && m_rel_ready;
       release_mark_slot  <= m_rel[8:0];
+      discard_mark_valid <= release_discard;
+      discard_mark_slot  <= release_discard_slot;
     end
   end
 
@@ -475,6 +482,16 @@ module tro_flit_store_chk #(
   else $error("tro_flit_store: release mark halves %h and %h differ from slot %0d, valid %0b",
               $sampled(release_mark_high), $sampled(release_mark_low),
               $sampled(release_mark_slot), $sampled(release_mark_valid));
+
+  a_discard_mark_decode :
+  assert property (@(posedge clk) rst_n |->
+      discard_mark_copies == {16{discard_mark_valid}} &&
+      discard_mark_high == 16'(1) << discard_mark_slot[8:5] &&
+      discard_mark_low == 32'(1) << discard_mark_slot[4:0])
+  else $error("tro_flit_store: discard mark copies %h and halves %h and %h differ from slot %0d, valid %0b",
+              $sampled(discard_mark_copies), $sampled(discard_mark_high),
+              $sampled(discard_mark_low), $sampled(discard_mark_slot),
+              $sampled(discard_mark_valid));
 
   // The route lookup's copy of the commit destination
   a_commit_route_dest :
@@ -1020,8 +1037,9 @@ bind tro_flit_store tro_flit_store_chk #(
     .release_offer      (release_offer),
     .release_mark_high  (release_mark_high_reg),
     .release_mark_low   (release_mark_low_reg),
-    .discard_mark_valid (discard_mark_valid_reg),
-    .discard_mark_slot  (discard_mark_slot_reg),
+    .discard_mark_copies(discard_mark_valid_reg),
+    .discard_mark_high  (discard_mark_high_reg),
+    .discard_mark_low   (discard_mark_low_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),
     .write_slot         (write_slot),

@@ -508,17 +508,15 @@ module tro_flit_store #(
   // turns released once the switch takes it, so a pulse treats an offer like
   // the held flits of its input. The unrouted discard is combinational from
   // the commit, and it can fall in the cycle of a handshake, so each has its
-  // own register and is decoded to every slot a cycle later. In that cycle
+  // own registers and is marked in its slot a cycle later. In that cycle
   // slot_state shows the new state to the table's readers. No pulse falls in
   // it, because the release is held while a pulse is pending.
   reg [BUNDLE_W-1:0] release_mark_bundle_reg;
-  reg discard_mark_valid_reg;
-  reg [SLOT_W-1:0] discard_mark_slot_reg;
   reg [SLOTS-1:0] release_mark_hot;
   reg [SLOTS-1:0] discard_mark_hot;
 
-  // The release mark is decoded a cycle ahead into two one-hot halves of the
-  // slot number, the handshake in the high half, so that no gate of the
+  // Both marks are decoded a cycle ahead into two one-hot halves of the slot
+  // number, the handshake in the release's high half, so that no gate of the
   // decode drives more than 32 slots.
   localparam MARK_LOW_W = 5;
   localparam MARK_LOW = 1 << MARK_LOW_W;
@@ -530,10 +528,19 @@ module tro_flit_store #(
   reg [MARK_LOW-1:0] release_mark_low_reg;
   integer mark_index;
 
+  // The discard comes late in the cycle, so it is not merged into the
+  // decode. Its valid is copied once per high half instead.
+  reg [MARK_HIGH-1:0] discard_mark_high_reg;
+  reg [MARK_LOW-1:0] discard_mark_low_reg;
+  (* keep *) reg [MARK_HIGH-1:0] discard_mark_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_mark_high_reg <= {MARK_HIGH{1'b0}};
-      release_mark_low_reg  <= {{(MARK_LOW - 1) {1'b0}}, 1'b1};
+      release_mark_high_reg  <= {MARK_HIGH{1'b0}};
+      release_mark_low_reg   <= {{(MARK_LOW - 1) {1'b0}}, 1'b1};
+      discard_mark_high_reg  <= {{(MARK_HIGH - 1) {1'b0}}, 1'b1};
+      discard_mark_low_reg   <= {{(MARK_LOW - 1) {1'b0}}, 1'b1};
+      discard_mark_valid_reg <= {MARK_HIGH{1'b0}};
     end else begin
       for (mark_index = 0; mark_index < MARK_HIGH; mark_index = mark_index + 1) begin
         release_mark_high_reg[mark_index] <= release_fire &&
@@ -543,18 +550,23 @@ module tro_flit_store #(
         release_mark_low_reg[mark_index] <=
             (release_slot[MARK_LOW_W-1:0] == mark_index[MARK_LOW_W-1:0]);
       end
+      for (mark_index = 0; mark_index < MARK_HIGH; mark_index = mark_index + 1) begin
+        discard_mark_high_reg[mark_index] <=
+            (release_discard_slot[SLOT_W-1:MARK_LOW_W] == mark_index[SLOT_W-MARK_LOW_W-1:0]);
+      end
+      for (mark_index = 0; mark_index < MARK_LOW; mark_index = mark_index + 1) begin
+        discard_mark_low_reg[mark_index] <=
+            (release_discard_slot[MARK_LOW_W-1:0] == mark_index[MARK_LOW_W-1:0]);
+      end
+      discard_mark_valid_reg <= {MARK_HIGH{release_discard}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       release_mark_bundle_reg <= {BUNDLE_W{1'b0}};
-      discard_mark_valid_reg  <= 1'b0;
-      discard_mark_slot_reg   <= {SLOT_W{1'b0}};
     end else begin
       release_mark_bundle_reg <= m_rel[`TRO_RELEASE_OUT_BUNDLE];
-      discard_mark_valid_reg  <= release_discard;
-      discard_mark_slot_reg   <= release_discard_slot;
     end
   end
 
@@ -562,8 +574,8 @@ module tro_flit_store #(
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
       release_mark_hot[slot_index] = release_mark_high_reg[slot_index/MARK_LOW] &&
           release_mark_low_reg[slot_index%MARK_LOW];
-      discard_mark_hot[slot_index] = discard_mark_valid_reg &&
-          (discard_mark_slot_reg == slot_index[SLOT_W-1:0]);
+      discard_mark_hot[slot_index] = discard_mark_valid_reg[slot_index/MARK_LOW] &&
+          discard_mark_high_reg[slot_index/MARK_LOW] && discard_mark_low_reg[slot_index%MARK_LOW];
       if (release_mark_hot[slot_index]) begin
         slot_state[slot_index*STATE_W+:STATE_W] = SLOT_RELEASED;
       end else if (discard_mark_hot[slot_index]) begin
