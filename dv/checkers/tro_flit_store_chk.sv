@@ -41,10 +41,11 @@ module tro_flit_store_chk #(
     input logic [SLOTS*3-1:0] slot_state,
     input logic [SLOTS*3-1:0] table_state,
     input logic release_offer,
-    input logic release_mark_valid,
-    input logic [8:0] release_mark_slot,
-    input logic discard_mark_valid,
-    input logic [8:0] discard_mark_slot,
+    input logic [15:0] release_mark_high,
+    input logic [31:0] release_mark_low,
+    input logic [15:0] discard_mark_copies,
+    input logic [15:0] discard_mark_high,
+    input logic [31:0] discard_mark_low,
     input logic [SLOTS-1:0] credit_reg,
     input logic write_go,
     input logic [8:0] write_slot,
@@ -84,7 +85,12 @@ module tro_flit_store_chk #(
     input logic commit_valid_reg,
     input logic [16:0] commit_desc_reg,
     input logic [WINDOW-1:0] commit_hot_reg,
-    input logic [BUNDLES-1:0] credit_init_reg
+    input logic [BUNDLES-1:0] credit_init_reg,
+    input logic [3:0] commit_route_dest_reg,
+    input logic [2*7-1:0] stage_valid_reg,
+    input logic [2*7-1:0] stage_write_reg,
+    input logic [2*7*4-1:0] stage_agent_reg,
+    input logic [PATHS*2*6*16-1:0] rd_hit_reg
 );
 
   localparam int STREAMS = BUNDLES * 2;
@@ -447,6 +453,80 @@ module tro_flit_store_chk #(
   a_pulse_after_read :
   assert property (@(posedge clk) rst_n && $past(rst_n) && release_drop |-> !$past(|read_go))
   else $error("tro_flit_store: initialization or timeout pulse right after a read start");
+
+  // Release and discard marks of the last cycle, as the checker sees them
+  logic release_mark_valid;
+  logic [8:0] release_mark_slot;
+  logic discard_mark_valid;
+  logic [8:0] discard_mark_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_mark_valid <= 1'b0;
+      release_mark_slot  <= '0;
+      discard_mark_valid <= 1'b0;
+      discard_mark_slot  <= '0;
+    end else begin
+      release_mark_valid <= m_rel_valid && m_rel_ready;
+      release_mark_slot  <= m_rel[8:0];
+      discard_mark_valid <= release_discard;
+      discard_mark_slot  <= release_discard_slot;
+    end
+  end
+
+  // The store decodes the mark a cycle ahead into one-hot halves
+  a_release_mark_decode :
+  assert property (@(posedge clk) rst_n |->
+      release_mark_high == (release_mark_valid ? 16'(1) << release_mark_slot[8:5] : 16'(0)) &&
+      release_mark_low == 32'(1) << release_mark_slot[4:0])
+  else $error("tro_flit_store: release mark halves %h and %h differ from slot %0d, valid %0b",
+              $sampled(release_mark_high), $sampled(release_mark_low),
+              $sampled(release_mark_slot), $sampled(release_mark_valid));
+
+  a_discard_mark_decode :
+  assert property (@(posedge clk) rst_n |->
+      discard_mark_copies == {16{discard_mark_valid}} &&
+      discard_mark_high == 16'(1) << discard_mark_slot[8:5] &&
+      discard_mark_low == 32'(1) << discard_mark_slot[4:0])
+  else $error("tro_flit_store: discard mark copies %h and halves %h and %h differ from slot %0d, valid %0b",
+              $sampled(discard_mark_copies), $sampled(discard_mark_high),
+              $sampled(discard_mark_low), $sampled(discard_mark_slot),
+              $sampled(discard_mark_valid));
+
+  // The route lookup's copy of the commit destination
+  a_commit_route_dest :
+  assert property (@(posedge clk) rst_n |-> commit_route_dest_reg == commit_desc_reg[16:13])
+  else $error("tro_flit_store: route copy %0d of commit destination %0d",
+              $sampled(commit_route_dest_reg), $sampled(commit_desc_reg[16:13]));
+
+  // Read hits, decoded a stage ahead and copied per 32 data bits, against
+  // the stages that read the banks' words last cycle
+  logic [PATHS*2*6*16-1:0] rd_hit_expect;
+  logic [PATHS-1:0] rd_valid_expect;
+
+  always_comb begin
+    rd_valid_expect = '0;
+    for (int path = 0; path < PATHS; path++) begin
+      for (int group = 0; group < 2; group++) begin
+        for (int beat = 0; beat < 6; beat++) begin
+          automatic int stage = group * 7 + beat + 1;
+          automatic logic hit = stage_valid_reg[stage] && !stage_write_reg[stage] &&
+              (int'(stage_agent_reg[stage*4+:4]) == path);
+          rd_hit_expect[((path*2+group)*6+beat)*16+:16] = {16{hit}};
+          rd_valid_expect[path] = rd_valid_expect[path] || hit;
+        end
+      end
+    end
+  end
+
+  a_rd_hit_copies :
+  assert property (@(posedge clk) rst_n |-> rd_hit_reg == rd_hit_expect)
+  else $error("tro_flit_store: read hit copies differ from the bank stages");
+
+  a_rd_valid_hits :
+  assert property (@(posedge clk) rst_n |-> s_rd_valid == rd_valid_expect)
+  else $error("tro_flit_store: read valid %b differs from the bank stages' %b",
+              $sampled(s_rd_valid), $sampled(rd_valid_expect));
 
   // A handshake or an unrouted discard is marked in the slot table a cycle
   // late. The slot must still be held then, and no pulse may come in that
@@ -955,10 +1035,11 @@ bind tro_flit_store tro_flit_store_chk #(
     .slot_state         (slot_state),
     .table_state        (state_reg),
     .release_offer      (release_offer),
-    .release_mark_valid (release_mark_valid_reg),
-    .release_mark_slot  (release_mark_slot_reg),
-    .discard_mark_valid (discard_mark_valid_reg),
-    .discard_mark_slot  (discard_mark_slot_reg),
+    .release_mark_high  (release_mark_high_reg),
+    .release_mark_low   (release_mark_low_reg),
+    .discard_mark_copies(discard_mark_valid_reg),
+    .discard_mark_high  (discard_mark_high_reg),
+    .discard_mark_low   (discard_mark_low_reg),
     .credit_reg         (credit_reg),
     .write_go           (write_go),
     .write_slot         (write_slot),
@@ -998,5 +1079,10 @@ bind tro_flit_store tro_flit_store_chk #(
     .commit_valid_reg   (commit_valid_reg),
     .commit_desc_reg    (commit_desc_reg),
     .commit_hot_reg     (commit_hot_reg),
-    .credit_init_reg    (credit_init_reg)
+    .credit_init_reg    (credit_init_reg),
+    .commit_route_dest_reg(commit_route_dest_reg),
+    .stage_valid_reg    (u_banks.stage_valid_reg),
+    .stage_write_reg    (u_banks.stage_write_reg),
+    .stage_agent_reg    (u_banks.stage_agent_reg),
+    .rd_hit_reg         (u_banks.hit_reg)
 );
