@@ -135,6 +135,7 @@ module tro_path_manager #(
   localparam H_W = `TRO_HEALTH_W;
   localparam PSN_W = `TRO_PSN_W;
   localparam REC_W = `TRO_REC_W;
+  localparam SELECT_W = PATHS * `TRO_POSITIONS;
 
   // A drain is judged only after the last offer to the path has settled
   localparam [TIMER_W-1:0] DRAIN_SETTLE = 20'd8;
@@ -211,6 +212,73 @@ module tro_path_manager #(
     end
   end
 
+  // Copies of the bundle and position, one per group of readers, so that
+  // each drives a few tens of loads at most. Synthesis joins registers that
+  // are equal from reset on, so every copy carries keep.
+  (* keep *)reg [PATHS*`TRO_BUNDLE_ID_W-1:0] health_bundle_reg;
+  (* keep *)reg [ PATHS*`TRO_POSITION_W-1:0] health_position_reg;
+  (* keep *)reg [PATHS*`TRO_BUNDLE_ID_W-1:0] park_bundle_reg;
+  (* keep *)reg [ PATHS*`TRO_POSITION_W-1:0] park_position_reg;
+  (* keep *)reg [PATHS*`TRO_BUNDLE_ID_W-1:0] link_bundle_reg;
+  (* keep *)reg [ PATHS*`TRO_POSITION_W-1:0] link_position_reg;
+  (* keep *)reg [PATHS*`TRO_BUNDLE_ID_W-1:0] control_bundle_reg;
+  (* keep *)reg [ PATHS*`TRO_POSITION_W-1:0] control_position_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      health_bundle_reg    <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
+      health_position_reg  <= {(PATHS * `TRO_POSITION_W) {1'b0}};
+      park_bundle_reg      <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
+      park_position_reg    <= {(PATHS * `TRO_POSITION_W) {1'b0}};
+      link_bundle_reg      <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
+      link_position_reg    <= {(PATHS * `TRO_POSITION_W) {1'b0}};
+      control_bundle_reg   <= {(PATHS * `TRO_BUNDLE_ID_W) {1'b0}};
+      control_position_reg <= {(PATHS * `TRO_POSITION_W) {1'b0}};
+    end else begin
+      health_bundle_reg    <= cfg_path_bundle;
+      health_position_reg  <= cfg_path_position;
+      park_bundle_reg      <= cfg_path_bundle;
+      park_position_reg    <= cfg_path_position;
+      link_bundle_reg      <= cfg_path_bundle;
+      link_position_reg    <= cfg_path_position;
+      control_bundle_reg   <= cfg_path_bundle;
+      control_position_reg <= cfg_path_position;
+    end
+  end
+
+  // ACK record select of each path, decoded from the configuration a cycle
+  // ahead so that it equals the decode of the registered copy. Bit
+  // q*POSITIONS+k is set when path q shares the path's bundle and k is the
+  // path's position, so each bit drives the read of one record only.
+  function [PATHS*SELECT_W-1:0] record_select;
+    input [PATHS*`TRO_BUNDLE_ID_W-1:0] bundles;
+    input [PATHS*`TRO_POSITION_W-1:0] positions;
+    integer i;
+    integer j;
+    integer m;
+    begin
+      for (i = 0; i < PATHS; i = i + 1) begin
+        for (j = 0; j < PATHS; j = j + 1) begin
+          for (m = 0; m < `TRO_POSITIONS; m = m + 1) begin
+            record_select[(i*PATHS+j)*`TRO_POSITIONS+m] =
+                bundles[j*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
+                == bundles[i*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
+                && positions[i*`TRO_POSITION_W+:`TRO_POSITION_W] == m[`TRO_POSITION_W-1:0];
+          end
+        end
+      end
+    end
+  endfunction
+
+  (* keep *) reg [PATHS*SELECT_W-1:0] record_select_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_select_reg <=
+          record_select({(PATHS * `TRO_BUNDLE_ID_W) {1'b0}}, {(PATHS * `TRO_POSITION_W) {1'b0}});
+    end else begin
+      record_select_reg <= record_select(cfg_path_bundle, cfg_path_position);
+    end
+  end
+
   // Registered copy of the time limits, so that their compares start from
   // a register. A new limit thus applies one cycle after the write. Until
   // the first copy after reset they read as the largest value, which only
@@ -240,8 +308,8 @@ module tro_path_manager #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_path_enable      (cfg_path_enable),
-      .cfg_path_bundle      (path_bundle_reg),
-      .cfg_path_position    (path_position_reg),
+      .cfg_path_bundle      (health_bundle_reg),
+      .cfg_path_position    (health_position_reg),
       .cfg_health_shift     (cfg_health_shift),
       .cfg_escalate_weight  (cfg_escalate_weight),
       .cfg_nak_weight       (cfg_nak_weight),
@@ -275,8 +343,8 @@ module tro_path_manager #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_path_enable  (cfg_path_enable),
-      .cfg_path_bundle  (path_bundle_reg),
-      .cfg_path_position(path_position_reg),
+      .cfg_path_bundle  (park_bundle_reg),
+      .cfg_path_position(park_position_reg),
       .cfg_leader       (cfg_leader),
       .cfg_low_load     (cfg_low_load),
       .cfg_high_load    (cfg_high_load),
@@ -304,8 +372,8 @@ module tro_path_manager #(
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_path_enable (cfg_path_enable),
-      .path_bundle     (path_bundle_reg),
-      .path_position   (path_position_reg),
+      .path_bundle     (link_bundle_reg),
+      .path_position   (link_position_reg),
       .own_park        (park_flag),
       .own_tx_state    (own_tx_state),
       .own_restart     (restart_flag),
@@ -323,8 +391,10 @@ module tro_path_manager #(
 
   generate
     for (gp = 0; gp < PATHS; gp = gp + 1) begin : path_control
-      wire [`TRO_BUNDLE_ID_W-1:0] bundle = path_bundle_reg[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
-      wire [`TRO_POSITION_W-1:0] position = path_position_reg[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+      wire [`TRO_BUNDLE_ID_W-1:0] bundle = control_bundle_reg[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
+      wire [`TRO_POSITION_W-1:0] position =
+          control_position_reg[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
+      wire [SELECT_W-1:0] select = record_select_reg[gp*SELECT_W+:SELECT_W];
       wire [`TRO_BUNDLE_ID_W-1:0] cfg_bundle = cfg_path_bundle[gp*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W];
       wire [`TRO_POSITION_W-1:0] cfg_position = cfg_path_position[gp*`TRO_POSITION_W+:`TRO_POSITION_W];
       /* verilator lint_off UNUSEDSIGNAL */
@@ -381,7 +451,7 @@ module tro_path_manager #(
         ctl_record_valid = 1'b0;
         ctl_record_epoch = 1'b0;
         for (r = 0; r < `TRO_POSITIONS; r = r + 1) begin
-          if (position == r[`TRO_POSITION_W-1:0]) begin
+          if (select[gp*`TRO_POSITIONS+r]) begin
             ctl_record_valid = ctl_rec_valid[gp*`TRO_POSITIONS+r];
             ctl_record_epoch = ack_rec[(gp*`TRO_POSITIONS+r)*REC_W+`TRO_REC_EPOCH];
           end
@@ -472,19 +542,17 @@ module tro_path_manager #(
         newer_base = acked_base_reg;
         moved_base = acked_base_reg;
         record_distance = {PSN_W{1'b0}};
-        record_valid = 1'b0;
-        record = {REC_W{1'b0}};
         for (q = PATHS - 1; q >= 0; q = q - 1) begin
+          record_valid = 1'b0;
+          record = {REC_W{1'b0}};
           for (k = 0; k < `TRO_POSITIONS; k = k + 1) begin
-            if (position == k[`TRO_POSITION_W-1:0]) begin
-              record_valid = ack_valid[q*`TRO_POSITIONS+k];
-              record = ack_rec[(q*`TRO_POSITIONS+k)*REC_W+:REC_W];
-            end
+            record_valid = record_valid
+                || (select[q*`TRO_POSITIONS+k] && ack_valid[q*`TRO_POSITIONS+k]);
+            record = record
+                | ({REC_W{select[q*`TRO_POSITIONS+k]}} & ack_rec[(q*`TRO_POSITIONS+k)*REC_W+:REC_W]);
           end
           record_distance = record[`TRO_REC_BASE] - acked_base_reg;
-          if (record_valid
-                        && path_bundle_reg[q*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == bundle
-                        && record[`TRO_REC_EPOCH] == tx_epoch_now
+          if (record_valid && record[`TRO_REC_EPOCH] == tx_epoch_now
                         && record_distance != {PSN_W{1'b0}}) begin
             record_moved = 1'b1;
             moved_base   = record[`TRO_REC_BASE];
