@@ -279,6 +279,34 @@ module tro_path_manager #(
     end
   end
 
+  // Paths of each bundle, decoded a cycle ahead for the bundle sums of park
+  // and bundle control, one copy each
+  function [BUNDLES*PATHS-1:0] bundle_members;
+    input [PATHS*`TRO_BUNDLE_ID_W-1:0] bundles;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < BUNDLES; i = i + 1) begin
+        for (j = 0; j < PATHS; j = j + 1) begin
+          bundle_members[i*PATHS+j] =
+              bundles[j*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == i[`TRO_BUNDLE_ID_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  (* keep *)reg [BUNDLES*PATHS-1:0] park_member_reg;
+  (* keep *)reg [BUNDLES*PATHS-1:0] control_member_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_member_reg    <= bundle_members({(PATHS * `TRO_BUNDLE_ID_W) {1'b0}});
+      control_member_reg <= bundle_members({(PATHS * `TRO_BUNDLE_ID_W) {1'b0}});
+    end else begin
+      park_member_reg    <= bundle_members(cfg_path_bundle);
+      control_member_reg <= bundle_members(cfg_path_bundle);
+    end
+  end
+
   // Registered copy of the time limits, so that their compares start from
   // a register. A new limit thus applies one cycle after the write. Until
   // the first copy after reset they read as the largest value, which only
@@ -345,6 +373,7 @@ module tro_path_manager #(
       .cfg_path_enable  (cfg_path_enable),
       .cfg_path_bundle  (park_bundle_reg),
       .cfg_path_position(park_position_reg),
+      .bundle_member    (park_member_reg),
       .cfg_leader       (cfg_leader),
       .cfg_low_load     (cfg_low_load),
       .cfg_high_load    (cfg_high_load),
@@ -796,6 +825,7 @@ module tro_path_manager #(
       .cfg_path_enable        (cfg_path_enable),
       .cfg_path_bundle        (path_bundle_reg),
       .cfg_path_position      (path_position_reg),
+      .bundle_member          (control_member_reg),
       .cfg_bundle_timeout     (cfg_bundle_timeout),
       .usable                 (usable),
       .waking                 (in_waking),

@@ -17,6 +17,7 @@ module tro_pm_bundle #(
     input wire [                 PATHS-1:0] cfg_path_enable,
     input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input wire [ PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
+    input wire [         BUNDLES*PATHS-1:0] bundle_member,
     input wire [                      23:0] cfg_bundle_timeout,
 
     // Path states
@@ -61,7 +62,7 @@ module tro_pm_bundle #(
       integer i;
       always @* begin
         for (i = 0; i < PATHS; i = i + 1) begin
-          member[i] = cfg_path_bundle[i*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == gb;
+          member[i] = bundle_member[gb*PATHS+i];
         end
       end
 

@@ -17,6 +17,7 @@ module tro_pm_park #(
     input wire [                 PATHS-1:0] cfg_path_enable,
     input wire [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input wire [ PATHS*`TRO_POSITION_W-1:0] cfg_path_position,
+    input wire [         BUNDLES*PATHS-1:0] bundle_member,
     input wire [               BUNDLES-1:0] cfg_leader,
     input wire [                       7:0] cfg_low_load,
     input wire [                       7:0] cfg_high_load,
@@ -108,8 +109,7 @@ module tro_pm_park #(
       reg [PATHS-1:0] member;
       always @* begin
         for (p = 0; p < PATHS; p = p + 1) begin
-          member[p] = cfg_path_enable[p]
-                        && cfg_path_bundle[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W] == gb;
+          member[p] = cfg_path_enable[p] && bundle_member[gb*PATHS+p];
         end
       end
 
