@@ -68,7 +68,21 @@ module tro_path_manager_chk #(
     input logic [                   BUNDLES-1:0] bundle_flush,
     input logic [                     PATHS-1:0] ev_power_timeout,
     input logic [                     PATHS-1:0] ev_mismatch,
-    input logic [                     PATHS-1:0] ev_down
+    input logic [                     PATHS-1:0] ev_down,
+    // Registered bundle and position, their copies and decodes
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] path_bundle_reg,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] path_position_reg,
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] health_bundle_reg,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] health_position_reg,
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] park_bundle_reg,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] park_position_reg,
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] link_bundle_reg,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] link_position_reg,
+    input logic [    PATHS*`TRO_BUNDLE_ID_W-1:0] control_bundle_reg,
+    input logic [     PATHS*`TRO_POSITION_W-1:0] control_position_reg,
+    input logic [PATHS*PATHS*`TRO_POSITIONS-1:0] record_select_reg,
+    input logic [             BUNDLES*PATHS-1:0] park_member_reg,
+    input logic [             BUNDLES*PATHS-1:0] control_member_reg
 );
 
   // Outputs are registers, so they show reset values from the cycle after
@@ -95,6 +109,57 @@ module tro_path_manager_chk #(
   // Slices see every reset
   a_slice_clock_in_reset :
   assert property (@(posedge clk) !rst_n |-> slice_clock_enable == '1);
+
+  // Copies of the registered bundle and position, one per group of readers,
+  // equal their source every cycle
+  a_health_copy :
+  assert property (@(posedge clk) after_reset |->
+      health_bundle_reg == path_bundle_reg && health_position_reg == path_position_reg);
+
+  a_park_copy :
+  assert property (@(posedge clk) after_reset |->
+      park_bundle_reg == path_bundle_reg && park_position_reg == path_position_reg);
+
+  a_link_copy :
+  assert property (@(posedge clk) after_reset |->
+      link_bundle_reg == path_bundle_reg && link_position_reg == path_position_reg);
+
+  a_control_copy :
+  assert property (@(posedge clk) after_reset |->
+      control_bundle_reg == path_bundle_reg && control_position_reg == path_position_reg);
+
+  // Record selects and bundle members, decoded a cycle ahead, equal the
+  // decode of the registered bundle and position
+  logic [PATHS*PATHS*`TRO_POSITIONS-1:0] select_model;
+  logic [BUNDLES*PATHS-1:0] member_model;
+  always_comb begin
+    for (int i = 0; i < PATHS; i++) begin
+      for (int j = 0; j < PATHS; j++) begin
+        for (int m = 0; m < `TRO_POSITIONS; m++) begin
+          select_model[(i*PATHS+j)*`TRO_POSITIONS+m] =
+              path_bundle_reg[j*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
+              == path_bundle_reg[i*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]
+              && int'(path_position_reg[i*`TRO_POSITION_W+:`TRO_POSITION_W]) == m;
+        end
+      end
+    end
+    for (int b = 0; b < BUNDLES; b++) begin
+      for (int p = 0; p < PATHS; p++) begin
+        member_model[b*PATHS+p] = int'(path_bundle_reg[p*`TRO_BUNDLE_ID_W+:`TRO_BUNDLE_ID_W]) == b;
+      end
+    end
+  end
+
+  a_record_select :
+  assert property (@(posedge clk) after_reset |-> record_select_reg == select_model)
+  else $error("path_manager: record select %h, registered configuration gives %h",
+              $sampled(record_select_reg), $sampled(select_model));
+
+  a_park_members :
+  assert property (@(posedge clk) after_reset |-> park_member_reg == member_model);
+
+  a_control_members :
+  assert property (@(posedge clk) after_reset |-> control_member_reg == member_model);
 
   genvar gp;
   generate
@@ -584,5 +649,18 @@ bind tro_path_manager tro_path_manager_chk #(
     .bundle_flush     (bundle_flush),
     .ev_power_timeout (ev_power_timeout),
     .ev_mismatch      (ev_mismatch),
-    .ev_down          (ev_down)
+    .ev_down          (ev_down),
+    .path_bundle_reg  (path_bundle_reg),
+    .path_position_reg(path_position_reg),
+    .health_bundle_reg(health_bundle_reg),
+    .health_position_reg(health_position_reg),
+    .park_bundle_reg  (park_bundle_reg),
+    .park_position_reg(park_position_reg),
+    .link_bundle_reg  (link_bundle_reg),
+    .link_position_reg(link_position_reg),
+    .control_bundle_reg(control_bundle_reg),
+    .control_position_reg(control_position_reg),
+    .record_select_reg(record_select_reg),
+    .park_member_reg  (park_member_reg),
+    .control_member_reg(control_member_reg)
 );
