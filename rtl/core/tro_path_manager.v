@@ -256,6 +256,7 @@ module tro_path_manager #(
     integer j;
     integer m;
     begin
+      record_select = {(PATHS * SELECT_W) {1'b0}};
       for (i = 0; i < PATHS; i = i + 1) begin
         for (j = 0; j < PATHS; j = j + 1) begin
           for (m = 0; m < `TRO_POSITIONS; m = m + 1) begin
@@ -286,6 +287,7 @@ module tro_path_manager #(
     integer i;
     integer j;
     begin
+      bundle_members = {(BUNDLES * PATHS) {1'b0}};
       for (i = 0; i < BUNDLES; i = i + 1) begin
         for (j = 0; j < PATHS; j = j + 1) begin
           bundle_members[i*PATHS+j] =
