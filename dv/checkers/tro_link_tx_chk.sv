@@ -416,7 +416,7 @@ bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
     .m_frame_data  (m_frame_data),
     .stat_flit_tx  (stat_flit_tx),
     .store_fill    (st_write),
-    .replay_fill   (rb_write),
+    .replay_fill   (rb_word && !rb_orphan_reg),
     .store_owner   (st_owner_reg),
     .replay_owner  (rb_owner_reg),
     .data_start    (start_data),

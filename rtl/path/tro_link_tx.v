@@ -115,6 +115,19 @@ module tro_link_tx (
   localparam [IDX_W-1:0] ALL_WORDS = WORDS;
   localparam [31:0] CRC_POLY = 32'hedb88320;
 
+  // Register copies. A copy of a select register serves one group of bits,
+  // so that no register and no late gate drives more than a few dozen loads.
+  localparam WRITE_COPIES = 8;
+  localparam OUT_GROUPS = 19;
+  localparam OUT_GROUP_W = BEAT_W / OUT_GROUPS;
+  localparam CONTENT_W = CTL_W + HDR_W + LS_W;
+  localparam CONTENT_GROUPS = 20;
+  localparam CONTENT_GROUP_W = CONTENT_W / CONTENT_GROUPS;
+  localparam FRAME_COPIES = OUT_GROUPS + CONTENT_GROUPS;
+  localparam ST_COPIES = WRITE_COPIES + OUT_GROUPS;
+  localparam ST_ACTIVE_COPIES = ST_COPIES + CONTENT_GROUPS;
+  localparam COPY_GROUP_W = WORD_W / WRITE_COPIES;
+
   // CRC register advanced over zero bits
   function [31:0] advance_zero;
     input [31:0] value;
@@ -225,6 +238,45 @@ module tro_link_tx (
   wire st_grant_active = st_grant && st_active_free;
   wire st_pend_active = st_pend_reg && st_active_free;
 
+  // Active read
+  reg st_active_next;
+  reg st_orphan_next;
+  reg [IDX_W-1:0] st_word_next;
+  reg [BUF_W-1:0] st_owner_next;
+  always @(*) begin
+    st_active_next = st_active_reg;
+    st_orphan_next = st_orphan_reg;
+    st_word_next   = st_word_reg;
+    st_owner_next  = st_owner_reg;
+    if (st_pend_active) begin
+      st_active_next = 1'b1;
+      st_orphan_next = st_pend_orphan_reg || stop || drop_pend;
+      st_word_next   = {IDX_W{1'b0}};
+      st_owner_next  = st_pend_owner_reg;
+    end else if (st_grant_active) begin
+      st_active_next = 1'b1;
+      st_orphan_next = st_req_orphan_reg || stop || drop_req;
+      st_word_next   = {IDX_W{1'b0}};
+      st_owner_next  = st_req_owner_reg;
+    end else begin
+      if (st_last) begin
+        st_active_next = 1'b0;
+      end
+      if (st_word) begin
+        st_word_next = st_word_reg + 1'b1;
+      end
+      if (stop || drop_active) begin
+        st_orphan_next = 1'b1;
+      end
+    end
+  end
+
+  // Copies of the active read for the buffer writes and the frame groups
+  (* keep *) reg [ST_ACTIVE_COPIES-1:0] st_active_copy_reg;
+  (* keep *) reg [ST_COPIES-1:0] st_orphan_copy_reg;
+  (* keep *) reg [ST_COPIES*IDX_W-1:0] st_word_copy_reg;
+  (* keep *) reg [ST_COPIES*BUF_W-1:0] st_owner_copy_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       st_queue_valid_reg <= 1'b0;
@@ -236,27 +288,16 @@ module tro_link_tx (
       st_active_reg <= 1'b0;
       st_orphan_reg <= 1'b0;
       st_word_reg <= {IDX_W{1'b0}};
+      st_active_copy_reg <= {ST_ACTIVE_COPIES{1'b0}};
+      st_orphan_copy_reg <= {ST_COPIES{1'b0}};
+      st_word_copy_reg <= {(ST_COPIES * IDX_W) {1'b0}};
     end else begin
-      // Active read
-      if (st_pend_active) begin
-        st_active_reg <= 1'b1;
-        st_orphan_reg <= st_pend_orphan_reg || stop || drop_pend;
-        st_word_reg   <= {IDX_W{1'b0}};
-      end else if (st_grant_active) begin
-        st_active_reg <= 1'b1;
-        st_orphan_reg <= st_req_orphan_reg || stop || drop_req;
-        st_word_reg   <= {IDX_W{1'b0}};
-      end else begin
-        if (st_last) begin
-          st_active_reg <= 1'b0;
-        end
-        if (st_word) begin
-          st_word_reg <= st_word_reg + 1'b1;
-        end
-        if (stop || drop_active) begin
-          st_orphan_reg <= 1'b1;
-        end
-      end
+      st_active_reg <= st_active_next;
+      st_orphan_reg <= st_orphan_next;
+      st_word_reg <= st_word_next;
+      st_active_copy_reg <= {ST_ACTIVE_COPIES{st_active_next}};
+      st_orphan_copy_reg <= {ST_COPIES{st_orphan_next}};
+      st_word_copy_reg <= {ST_COPIES{st_word_next}};
 
       // Granted read waiting for the active one
       if (st_grant && !st_grant_active) begin
@@ -301,11 +342,11 @@ module tro_link_tx (
   always @(posedge clk) begin
     if (st_pend_active) begin
       st_entry_reg <= st_pend_entry_reg;
-      st_owner_reg <= st_pend_owner_reg;
     end else if (st_grant_active) begin
       st_entry_reg <= st_req_entry_reg;
-      st_owner_reg <= st_req_owner_reg;
     end
+    st_owner_reg <= st_owner_next;
+    st_owner_copy_reg <= {ST_COPIES{st_owner_next}};
 
     if (st_grant && !st_grant_active) begin
       st_pend_entry_reg <= st_req_entry_reg;
@@ -326,10 +367,10 @@ module tro_link_tx (
   end
 
   // Copy into the replay RAM
-  reg               copy_valid_reg;
-  reg [ENTRY_W-1:0] copy_entry_reg;
-  reg [  IDX_W-1:0] copy_beat_reg;
-  reg [ WORD_W-1:0] copy_data_reg;
+  reg                copy_valid_reg;
+  reg  [ENTRY_W-1:0] copy_entry_reg;
+  reg  [  IDX_W-1:0] copy_beat_reg;
+  wire [ WORD_W-1:0] copy_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,16 +384,31 @@ module tro_link_tx (
     if (st_word) begin
       copy_entry_reg <= st_entry_reg;
       copy_beat_reg  <= st_word_reg;
-      copy_data_reg  <= m_rd_data;
     end
   end
+
+  // Copy data in groups, each enabled through its own copy of the active bit
+  genvar copy;
+  generate
+    for (copy = 0; copy < WRITE_COPIES; copy = copy + 1) begin : g_copy_data
+      reg [COPY_GROUP_W-1:0] data_reg;
+
+      always @(posedge clk) begin
+        if (m_rd_valid && st_active_copy_reg[copy]) begin
+          data_reg <= m_rd_data[copy*COPY_GROUP_W+:COPY_GROUP_W];
+        end
+      end
+
+      assign copy_data[copy*COPY_GROUP_W+:COPY_GROUP_W] = data_reg;
+    end
+  endgenerate
 
   assign m_rd_req = rst_n && st_req_reg;
   assign m_rd_slot = st_slot_reg;
   assign m_copy_valid = rst_n && copy_valid_reg;
   assign m_copy_entry = copy_entry_reg;
   assign m_copy_beat = copy_beat_reg;
-  assign m_copy_data = copy_data_reg;
+  assign m_copy_data = copy_data;
 
   // Replay data bus reads. A queued read is dropped by a restart, but a
   // request already raised is held to its grant and its beats are absorbed.
@@ -370,7 +426,41 @@ module tro_link_tx (
   // A replay frame starts only with all its words in, so no replay read
   // belongs to the frame a flush keeps
   wire rb_drop = stop || flush;
-  wire rb_write = rb_word && !rb_orphan_reg;
+
+  // Active read
+  reg rb_active_next;
+  reg rb_orphan_next;
+  reg [IDX_W-1:0] rb_word_next;
+  reg [BUF_W-1:0] rb_owner_next;
+  always @(*) begin
+    rb_active_next = rb_active_reg;
+    rb_orphan_next = rb_orphan_reg;
+    rb_word_next   = rb_word_reg;
+    rb_owner_next  = rb_owner_reg;
+    if (rb_req_reg && m_rbus_grant) begin
+      rb_active_next = 1'b1;
+      rb_word_next   = {IDX_W{1'b0}};
+    end
+    if (rb_word) begin
+      rb_word_next = rb_word_reg + 1'b1;
+      if (rb_last) begin
+        rb_active_next = 1'b0;
+      end
+    end
+    if (rb_drop) begin
+      rb_orphan_next = 1'b1;
+    end
+    if (rb_load) begin
+      rb_orphan_next = 1'b0;
+      rb_owner_next  = rb_queue_valid_reg ? rb_queue_owner_reg : take_ptr_reg;
+    end
+  end
+
+  // Copies of the active read for the buffer writes
+  (* keep *) reg [WRITE_COPIES-1:0] rb_active_copy_reg;
+  (* keep *) reg [WRITE_COPIES-1:0] rb_orphan_copy_reg;
+  (* keep *) reg [WRITE_COPIES*IDX_W-1:0] rb_word_copy_reg;
+  (* keep *) reg [WRITE_COPIES*BUF_W-1:0] rb_owner_copy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -379,27 +469,22 @@ module tro_link_tx (
       rb_active_reg <= 1'b0;
       rb_orphan_reg <= 1'b0;
       rb_word_reg <= {IDX_W{1'b0}};
+      rb_active_copy_reg <= {WRITE_COPIES{1'b0}};
+      rb_orphan_copy_reg <= {WRITE_COPIES{1'b0}};
+      rb_word_copy_reg <= {(WRITE_COPIES * IDX_W) {1'b0}};
     end else begin
+      rb_active_reg <= rb_active_next;
+      rb_orphan_reg <= rb_orphan_next;
+      rb_word_reg <= rb_word_next;
+      rb_active_copy_reg <= {WRITE_COPIES{rb_active_next}};
+      rb_orphan_copy_reg <= {WRITE_COPIES{rb_orphan_next}};
+      rb_word_copy_reg <= {WRITE_COPIES{rb_word_next}};
+
       if (rb_req_reg && m_rbus_grant) begin
         rb_req_reg <= 1'b0;
-        rb_active_reg <= 1'b1;
-        rb_word_reg <= {IDX_W{1'b0}};
       end
-
-      if (rb_word) begin
-        rb_word_reg <= rb_word_reg + 1'b1;
-        if (rb_last) begin
-          rb_active_reg <= 1'b0;
-        end
-      end
-
-      if (rb_drop) begin
-        rb_orphan_reg <= 1'b1;
-      end
-
       if (rb_load) begin
         rb_req_reg <= 1'b1;
-        rb_orphan_reg <= 1'b0;
       end
 
       if (rb_drop) begin
@@ -414,9 +499,10 @@ module tro_link_tx (
 
   always @(posedge clk) begin
     if (rb_load) begin
-      rb_ref_reg   <= rb_queue_valid_reg ? rb_queue_ref_reg : s_replay_ref;
-      rb_owner_reg <= rb_queue_valid_reg ? rb_queue_owner_reg : take_ptr_reg;
+      rb_ref_reg <= rb_queue_valid_reg ? rb_queue_ref_reg : s_replay_ref;
     end
+    rb_owner_reg <= rb_owner_next;
+    rb_owner_copy_reg <= {WRITE_COPIES{rb_owner_next}};
 
     if (take_replay) begin
       rb_queue_ref_reg   <= s_replay_ref;
@@ -450,23 +536,49 @@ module tro_link_tx (
   wire [    BUFFERS*IDX_W-1:0] buf_words_in;
   wire [       BUFFERS*32-1:0] buf_crc;
 
+  // Each buffer gets the word a read writes next decoded from register
+  // copies, so the word valids only gate the enables
   genvar buffer;
+  genvar word_index;
   generate
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buffer
-      wire from_store = st_write && (st_owner_reg == buffer);
-      wire from_replay = rb_write && (rb_owner_reg == buffer);
+      wire [WRITE_COPIES-1:0] store_target;
+      wire replay_target = rb_active_reg && !rb_orphan_reg && (rb_owner_reg == buffer);
+      wire [WORDS*WRITE_COPIES-1:0] store_select;
+      wire [WORDS*WRITE_COPIES-1:0] replay_select;
 
-      tro_ltx_buffer u_buffer (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear       (take && (take_ptr_reg == buffer)),
-          .s_word_valid(from_store || from_replay),
-          .s_word_index(from_store ? st_word_reg : rb_word_reg),
-          .s_word_data (from_store ? m_rd_data : m_rbus_data),
-          .s_word_term (from_store ? st_term : rb_term),
-          .payload     (buf_payload[buffer*PAYLOAD_W+:PAYLOAD_W]),
-          .words_in    (buf_words_in[buffer*IDX_W+:IDX_W]),
-          .payload_crc (buf_crc[buffer*32+:32])
+      for (copy = 0; copy < WRITE_COPIES; copy = copy + 1) begin : g_copy
+        assign store_target[copy] = st_active_copy_reg[copy] && !st_orphan_copy_reg[copy] &&
+            (st_owner_copy_reg[copy*BUF_W+:BUF_W] == buffer);
+
+        for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_word
+          assign store_select[word_index*WRITE_COPIES+copy] = store_target[copy] &&
+              (st_word_copy_reg[copy*IDX_W+:IDX_W] == word_index);
+          assign replay_select[word_index*WRITE_COPIES+copy] = rb_active_copy_reg[copy] &&
+              !rb_orphan_copy_reg[copy] && (rb_owner_copy_reg[copy*BUF_W+:BUF_W] == buffer) &&
+              (rb_word_copy_reg[copy*IDX_W+:IDX_W] == word_index);
+        end
+      end
+
+      tro_ltx_buffer #(
+          .GROUPS(WRITE_COPIES)
+      ) u_buffer (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .clear          (take && (take_ptr_reg == buffer)),
+          .s_store_valid  (m_rd_valid),
+          .s_store_target (store_target),
+          .s_store_select (store_select),
+          .s_store_data   (m_rd_data),
+          .s_store_term   (st_term),
+          .s_replay_valid (m_rbus_valid),
+          .s_replay_target(replay_target),
+          .s_replay_select(replay_select),
+          .s_replay_data  (m_rbus_data),
+          .s_replay_term  (rb_term),
+          .payload        (buf_payload[buffer*PAYLOAD_W+:PAYLOAD_W]),
+          .words_in       (buf_words_in[buffer*IDX_W+:IDX_W]),
+          .payload_crc    (buf_crc[buffer*32+:32])
       );
     end
   endgenerate
@@ -485,7 +597,7 @@ module tro_link_tx (
 
   reg out_valid_reg;
   reg [IDX_W-1:0] out_beat_reg;
-  reg [BEAT_W-1:0] out_data_reg;
+  wire [BEAT_W-1:0] out_data;
   reg frame_active_reg;
   reg [IDX_W-1:0] frame_beat_reg;
   reg frame_data_reg;
@@ -577,24 +689,28 @@ module tro_link_tx (
   wire [CHUNK_W-1:0] ack_chunk = ack_record[HEADER_REC_W-CHUNK_BITS-1-:CHUNK_W];
   wire [CREDIT_W-1:0] credit_now = credit_count[credit_vc_reg*CREDIT_W+:CREDIT_W];
 
-  // Header
-  reg [HDR_W-1:0] header_now;
+  // Headers of a control flit and of a data flit
+  reg [HDR_W-1:0] header_control;
+  reg [HDR_W-1:0] header_data;
   always @(*) begin
-    header_now = {HDR_W{1'b0}};
-    header_now[`TRO_HDR_KIND] = start_data ? `TRO_KIND_DATA : `TRO_KIND_CONTROL;
-    header_now[`TRO_HDR_EPOCH] = tx_epoch;
-    header_now[`TRO_HDR_PSN] = start_data ? head_psn : control_psn;
-    if (start_data) begin
-      header_now[`TRO_HDR_VC]   = head_fields[0];
-      header_now[`TRO_HDR_BSN]  = head_fields[BSN_W:1];
-      header_now[`TRO_HDR_DEST] = head_fields[FIELDS_W-1-:NODE_W];
-    end
-    header_now[`TRO_HDR_ACK_PATH] = ack_position;
-    {header_now[`TRO_HDR_ACK_MAP], header_now[`TRO_HDR_ACK_CHUNK], header_now[`TRO_HDR_ACK_NAK],
-     header_now[`TRO_HDR_ACK_BASE], header_now[`TRO_HDR_ACK_EPOCH]} = ack_record;
-    header_now[`TRO_HDR_CREDIT_VC] = credit_vc_reg;
-    header_now[`TRO_HDR_CREDIT_COUNT] = credit_now;
-    header_now[`TRO_HDR_RX_HEALTH] = rx_health;
+    header_control = {HDR_W{1'b0}};
+    header_control[`TRO_HDR_KIND] = `TRO_KIND_CONTROL;
+    header_control[`TRO_HDR_EPOCH] = tx_epoch;
+    header_control[`TRO_HDR_PSN] = control_psn;
+    header_control[`TRO_HDR_ACK_PATH] = ack_position;
+    {header_control[`TRO_HDR_ACK_MAP], header_control[`TRO_HDR_ACK_CHUNK],
+     header_control[`TRO_HDR_ACK_NAK], header_control[`TRO_HDR_ACK_BASE],
+     header_control[`TRO_HDR_ACK_EPOCH]} = ack_record;
+    header_control[`TRO_HDR_CREDIT_VC] = credit_vc_reg;
+    header_control[`TRO_HDR_CREDIT_COUNT] = credit_now;
+    header_control[`TRO_HDR_RX_HEALTH] = rx_health;
+
+    header_data = header_control;
+    header_data[`TRO_HDR_KIND] = `TRO_KIND_DATA;
+    header_data[`TRO_HDR_PSN] = head_psn;
+    header_data[`TRO_HDR_VC] = head_fields[0];
+    header_data[`TRO_HDR_BSN] = head_fields[BSN_W:1];
+    header_data[`TRO_HDR_DEST] = head_fields[FIELDS_W-1-:NODE_W];
   end
 
   // Control content: four records and the info word
@@ -618,24 +734,18 @@ module tro_link_tx (
     link_state_now[`TRO_LS_PSN_LOW] = psn_low;
   end
 
-  // First beat, straight from an arriving payload word when it cuts through
-  wire [FIRST_LOW_W-1:0] head_word0 = head_first_arriving ? m_rd_data[FIRST_LOW_W-1:0] :
-      buf_payload[send_ptr_reg*PAYLOAD_W+:FIRST_LOW_W];
-  wire [FIRST_LOW_W-1:0] first_low = start_data ? head_word0 : control_now[FIRST_LOW_W-1:0];
-  wire [BEAT_W-1:0] first_beat = {first_low, header_now};
-
   // Frame in progress
 
-  reg [HDR_W-1:0] header_reg;
-  reg [LS_W-1:0] link_state_reg;
-  reg [CTL_W-1:0] control_reg;
+  wire [HDR_W-1:0] frame_header;
+  wire [LS_W-1:0] frame_link_state;
+  wire [CTL_W-1:0] frame_control;
   reg [CRC_W-1:0] crc_term_reg;
   reg [LAST_TAIL_W-1:0] frame_crc_reg;
 
   // Header, control content and link-state word in the CRC. The payload of a
   // data flit adds its own term, advanced over the trailer word.
   wire [COVER_W-1:0] fixed_part = {
-    link_state_reg, {(PAYLOAD_W - CTL_W) {1'b0}}, control_reg, header_reg
+    frame_link_state, {(PAYLOAD_W - CTL_W) {1'b0}}, frame_control, frame_header
   };
   wire [CRC_W-1:0] fixed_term;
 
@@ -660,35 +770,10 @@ module tro_link_tx (
       .crc_term(payload_advanced)
   );
 
-  wire    [    CRC_W-1:0] crc_now = ~(INIT_ADVANCED ^ crc_term_reg ^ payload_advanced);
+  wire [CRC_W-1:0] crc_now = ~(INIT_ADVANCED ^ crc_term_reg ^ payload_advanced);
 
-  // Payload of the frame, with the word arriving this cycle passed straight on
-  wire    [    IDX_W-1:0] frame_words_in = buf_words_in[frame_buf_reg*IDX_W+:IDX_W];
-  wire    [PAYLOAD_W-1:0] frame_buffer = buf_payload[frame_buf_reg*PAYLOAD_W+:PAYLOAD_W];
-  wire                    frame_arriving = st_write && (st_owner_reg == frame_buf_reg);
-  reg     [PAYLOAD_W-1:0] frame_payload;
-  integer                 word;
-  always @(*) begin
-    frame_payload = frame_buffer;
-    for (word = 0; word < WORDS; word = word + 1) begin
-      if (frame_arriving && (st_word_reg == word[IDX_W-1:0])) begin
-        frame_payload[word*WORD_W+:WORD_W] = m_rd_data;
-      end
-    end
-    if (!frame_data_reg) begin
-      frame_payload = {{(PAYLOAD_W - CTL_W) {1'b0}}, control_reg};
-    end
-  end
-
-  wire [BEAT_W*`TRO_FRAME_BEATS-1:0] frame_body = {
-    {(BEAT_W - LAST_TAIL_W) {1'b0}},
-    frame_crc_reg,
-    crc_now[CRC_W-LAST_TAIL_W-1:0],
-    link_state_reg,
-    frame_payload,
-    header_reg
-  };
-  wire [BEAT_W-1:0] next_beat_data = frame_body[frame_beat_reg*BEAT_W+:BEAT_W];
+  wire [IDX_W-1:0] frame_words_in = buf_words_in[frame_buf_reg*IDX_W+:IDX_W];
+  wire frame_arriving = st_write && (st_owner_reg == frame_buf_reg);
 
   // A data beat waits for the payload word it ends in, and the CRC beat for
   // the whole payload
@@ -769,25 +854,304 @@ module tro_link_tx (
     end
   end
 
-  // Frame content
   always @(posedge clk) begin
-    if (frame_start) begin
-      out_data_reg <= first_beat;
-      header_reg <= header_now;
-      link_state_reg <= link_state_now;
-      control_reg <= start_data ? {CTL_W{1'b0}} : control_now;
-    end else if (next_beat_load) begin
-      out_data_reg <= next_beat_data;
-    end
-
     if (next_beat_load && (frame_beat_reg == CRC_BEAT)) begin
       frame_crc_reg <= crc_now[CRC_W-1-:LAST_TAIL_W];
     end
   end
 
+  // Frame state once the encoder takes the output beat, without and with a
+  // store word this cycle. Each group of frame bits keeps its own copies of
+  // the state, so that the frame ready and the store valid select last.
+  wire st_live = st_active_reg && !st_orphan_reg;
+  wire head_static_ready = head_occupied &&
+      (head_new ? (head_words_in != {IDX_W{1'b0}}) : (head_words_in == ALL_WORDS));
+  wire head_cut_ready = head_occupied && head_new && st_live && (st_owner_reg == send_ptr_reg) &&
+      (st_word_reg == {IDX_W{1'b0}});
+  wire [1:0] head_ready_by = {head_static_ready || head_cut_ready, head_static_ready};
+
+  wire beat_static_ready = !frame_data_reg || (frame_beat_reg == LAST_BEAT) ||
+      ((frame_beat_reg == CRC_BEAT) ? (frame_words_in == ALL_WORDS) :
+      (frame_words_in > frame_beat_reg));
+  wire beat_cut_ready = frame_data_reg && (frame_beat_reg != LAST_BEAT) &&
+      (frame_beat_reg != CRC_BEAT) && st_live && (st_owner_reg == frame_buf_reg) &&
+      (st_word_reg == frame_beat_reg);
+  wire [1:0] beat_ready_by = {beat_static_ready || beat_cut_ready, beat_static_ready};
+
+  wire [1:0] out_valid_advance;
+  wire [1:0] frame_active_advance;
+  wire [1:0] frame_data_advance;
+  wire [2*IDX_W-1:0] frame_beat_advance;
+  wire [2*BUF_W-1:0] send_ptr_advance;
+  wire [BUF_W-1:0] frame_buf_advance = frame_active_reg ? frame_buf_reg : send_ptr_reg;
+
+  genvar arrive;
+  generate
+    for (arrive = 0; arrive < 2; arrive = arrive + 1) begin : g_advance
+      wire load = frame_active_reg && beat_ready_by[arrive];
+
+      assign out_valid_advance[arrive] = !frame_active_reg || load;
+      assign frame_active_advance[arrive] = !(load && (frame_beat_reg == LAST_BEAT));
+      assign frame_data_advance[arrive] = frame_active_reg ? frame_data_reg : head_ready_by[arrive];
+      assign frame_beat_advance[arrive*IDX_W+:IDX_W] = !frame_active_reg ?
+          {{(IDX_W - 1) {1'b0}}, 1'b1} : (load ? frame_beat_reg + 1'b1 : frame_beat_reg);
+      assign send_ptr_advance[arrive*BUF_W+:BUF_W] =
+          (!frame_active_reg && head_ready_by[arrive]) ? send_ptr_next : send_ptr_reg;
+    end
+  endgenerate
+
+  // Frame bodies: each buffer's data frame, the control frame, and store
+  // words in the place of every payload word
+  localparam FRAME_W = BEAT_W * `TRO_FRAME_BEATS;
+
+  wire [BUFFERS*FRAME_W-1:0] buffer_bodies;
+  wire [FRAME_W-1:0] control_body = {
+    {(BEAT_W - LAST_TAIL_W) {1'b0}},
+    frame_crc_reg,
+    crc_now[CRC_W-LAST_TAIL_W-1:0],
+    frame_link_state,
+    {(PAYLOAD_W - CTL_W) {1'b0}},
+    frame_control,
+    frame_header
+  };
+  wire [FRAME_W-1:0] store_body = {
+    {(FRAME_W - PAYLOAD_W - HDR_W) {1'b0}}, {WORDS{m_rd_data}}, {HDR_W{1'b0}}
+  };
+  wire [BEAT_W-1:0] first_control = {control_now[FIRST_LOW_W-1:0], header_control};
+
+  generate
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_body
+      assign buffer_bodies[buffer*FRAME_W+:FRAME_W] = {
+        {(BEAT_W - LAST_TAIL_W) {1'b0}},
+        frame_crc_reg,
+        crc_now[CRC_W-LAST_TAIL_W-1:0],
+        frame_link_state,
+        buf_payload[buffer*PAYLOAD_W+:PAYLOAD_W],
+        frame_header
+      };
+    end
+  endgenerate
+
+  // Bits of each beat slice of a group that fall into each payload word
+  function [`TRO_FRAME_BEATS*WORDS*OUT_GROUP_W-1:0] word_masks;
+    input integer lsb;
+    integer beat;
+    integer word;
+    integer bit_index;
+    integer place;
+    begin
+      word_masks = {(`TRO_FRAME_BEATS * WORDS * OUT_GROUP_W) {1'b0}};
+      for (beat = 0; beat < `TRO_FRAME_BEATS; beat = beat + 1) begin
+        for (word = 0; word < WORDS; word = word + 1) begin
+          for (bit_index = 0; bit_index < OUT_GROUP_W; bit_index = bit_index + 1) begin
+            place = beat * BEAT_W + lsb + bit_index;
+            if ((place >= HDR_W + word * WORD_W) && (place < HDR_W + (word + 1) * WORD_W)) begin
+              word_masks[(beat*WORDS+word)*OUT_GROUP_W+bit_index] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Copies of the frame state, one set per group of frame bits
+  (* keep *) reg [FRAME_COPIES-1:0] out_valid_copy_reg;
+  (* keep *) reg [FRAME_COPIES-1:0] frame_active_copy_reg;
+  (* keep *) reg [OUT_GROUPS-1:0] frame_data_copy_reg;
+  (* keep *) reg [OUT_GROUPS*BUF_W-1:0] frame_buf_copy_reg;
+  (* keep *) reg [OUT_GROUPS*IDX_W-1:0] frame_beat_copy_reg;
+  (* keep *) reg [OUT_GROUPS*BUF_W-1:0] send_ptr_copy_reg;
+
+  (* keep *) wire [FRAME_COPIES-1:0] group_free = ~out_valid_copy_reg | {FRAME_COPIES{m_frame_ready}};
+  (* keep *) wire [FRAME_COPIES-1:0] group_arriving = {FRAME_COPIES{m_rd_valid}} &
+      st_active_copy_reg[ST_ACTIVE_COPIES-1:WRITE_COPIES];
+
+  integer frame_copy;
+  always @(posedge clk) begin
+    for (frame_copy = 0; frame_copy < FRAME_COPIES; frame_copy = frame_copy + 1) begin
+      if (!run) begin
+        out_valid_copy_reg[frame_copy] <= 1'b0;
+        frame_active_copy_reg[frame_copy] <= 1'b0;
+      end else if (group_free[frame_copy]) begin
+        out_valid_copy_reg[frame_copy] <= out_valid_advance[group_arriving[frame_copy]];
+        frame_active_copy_reg[frame_copy] <= frame_active_advance[group_arriving[frame_copy]];
+      end
+    end
+
+    for (frame_copy = 0; frame_copy < OUT_GROUPS; frame_copy = frame_copy + 1) begin
+      if (!run) begin
+        frame_data_copy_reg[frame_copy] <= 1'b0;
+        frame_buf_copy_reg[frame_copy*BUF_W+:BUF_W] <= {BUF_W{1'b0}};
+        frame_beat_copy_reg[frame_copy*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        send_ptr_copy_reg[frame_copy*BUF_W+:BUF_W] <= {BUF_W{1'b0}};
+      end else if (group_free[frame_copy]) begin
+        frame_data_copy_reg[frame_copy] <= frame_data_advance[group_arriving[frame_copy]];
+        frame_buf_copy_reg[frame_copy*BUF_W+:BUF_W] <= frame_buf_advance;
+        frame_beat_copy_reg[frame_copy*IDX_W+:IDX_W] <=
+            frame_beat_advance[group_arriving[frame_copy]*IDX_W+:IDX_W];
+        send_ptr_copy_reg[frame_copy*BUF_W+:BUF_W] <=
+            send_ptr_advance[group_arriving[frame_copy]*BUF_W+:BUF_W];
+      end
+    end
+  end
+
+  // Frame content for a control flit and for a data flit
+  wire [CONTENT_W-1:0] content_control = {control_now, header_control, link_state_now};
+  wire [CONTENT_W-1:0] content_data = {{CTL_W{1'b0}}, header_data, link_state_now};
+  wire [CONTENT_W-1:0] content;
+
+  assign {frame_control, frame_header, frame_link_state} = content;
+
+  localparam SOURCES = BUFFERS + 1;
+  localparam CONTROL_SOURCE = BUFFERS;
+
+  genvar group;
+  genvar select_beat;
+  genvar select_source;
+  generate
+    for (group = 0; group < FRAME_COPIES; group = group + 1) begin : g_group
+      localparam ST_COPY = WRITE_COPIES + group;
+
+      wire free = group_free[group];
+      wire arriving = group_arriving[group];
+      wire start = !frame_active_copy_reg[group];
+      (* keep *)wire data_start_static = start && head_ready_by[0];
+      (* keep *)wire data_start_cut = start && head_ready_by[1];
+
+      if (group < OUT_GROUPS) begin : g_out
+        localparam LSB = group * OUT_GROUP_W;
+        localparam [`TRO_FRAME_BEATS*WORDS*OUT_GROUP_W-1:0] MASKS = word_masks(LSB);
+
+        wire group_data = frame_data_copy_reg[group];
+        wire [BUF_W-1:0] group_buf = frame_buf_copy_reg[group*BUF_W+:BUF_W];
+        wire [IDX_W-1:0] group_beat = frame_beat_copy_reg[group*IDX_W+:IDX_W];
+        wire [BUF_W-1:0] group_send = send_ptr_copy_reg[group*BUF_W+:BUF_W];
+
+        // Store read as this group sees it
+        wire st_group_live = st_active_copy_reg[ST_COPY] && !st_orphan_copy_reg[ST_COPY];
+        wire [BUF_W-1:0] st_group_owner = st_owner_copy_reg[ST_COPY*BUF_W+:BUF_W];
+        wire [IDX_W-1:0] st_group_word = st_word_copy_reg[ST_COPY*IDX_W+:IDX_W];
+
+        // First beat, from the store word when the head's first word cuts
+        // through
+        wire head_cut = st_group_live && (st_group_owner == group_send) &&
+            (st_group_word == {IDX_W{1'b0}});
+        reg [FIRST_LOW_W-1:0] head_low;
+        integer head;
+        always @(*) begin
+          head_low = {FIRST_LOW_W{1'b0}};
+          for (head = 0; head < BUFFERS; head = head + 1) begin
+            head_low = head_low | ({FIRST_LOW_W{group_send == head[BUF_W-1:0]}} &
+                buf_payload[head*PAYLOAD_W+:FIRST_LOW_W]);
+          end
+        end
+        // Each group reads only its own slice of the first beat
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [BEAT_W-1:0] first_buffered = {head_low, header_data};
+        wire [BEAT_W-1:0] first_store = {
+          head_cut ? m_rd_data[FIRST_LOW_W-1:0] : head_low, header_data
+        };
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [OUT_GROUP_W-1:0] first_from_buffer = first_buffered[LSB+:OUT_GROUP_W];
+        wire [OUT_GROUP_W-1:0] first_from_store = first_store[LSB+:OUT_GROUP_W];
+
+        // Next beat, with the payload word arriving this cycle passed on.
+        // Source and beat are decoded together into kept selects, so that
+        // each select drives only this group's bits.
+        (* keep *) wire [SOURCES*`TRO_FRAME_BEATS-1:0] beat_select;
+
+        for (
+            select_beat = 0; select_beat < `TRO_FRAME_BEATS; select_beat = select_beat + 1
+        ) begin : g_beat
+          for (
+              select_source = 0; select_source < SOURCES; select_source = select_source + 1
+          ) begin : g_source
+            if (select_source == CONTROL_SOURCE) begin : g_control
+              assign beat_select[select_source*`TRO_FRAME_BEATS+select_beat] = !group_data &&
+                  (group_beat == select_beat);
+            end else begin : g_data
+              assign beat_select[select_source*`TRO_FRAME_BEATS+select_beat] = group_data &&
+                  (group_buf == select_source) && (group_beat == select_beat);
+            end
+          end
+        end
+
+        wire frame_cut = group_data && st_group_live && (st_group_owner == group_buf);
+        reg [OUT_GROUP_W-1:0] beat_from_buffer;
+        reg [OUT_GROUP_W-1:0] beat_from_store;
+        reg [OUT_GROUP_W-1:0] store_words;
+        reg [OUT_GROUP_W-1:0] cut_mask;
+        integer beat;
+        integer source;
+        integer word;
+        always @(*) begin
+          beat_from_buffer = {OUT_GROUP_W{1'b0}};
+          store_words = {OUT_GROUP_W{1'b0}};
+          cut_mask = {OUT_GROUP_W{1'b0}};
+          for (beat = 0; beat < `TRO_FRAME_BEATS; beat = beat + 1) begin
+            beat_from_buffer = beat_from_buffer |
+                ({OUT_GROUP_W{beat_select[CONTROL_SOURCE*`TRO_FRAME_BEATS+beat]}} &
+                control_body[beat*BEAT_W+LSB+:OUT_GROUP_W]);
+            for (source = 0; source < BUFFERS; source = source + 1) begin
+              beat_from_buffer = beat_from_buffer |
+                  ({OUT_GROUP_W{beat_select[source*`TRO_FRAME_BEATS+beat]}} &
+                  buffer_bodies[source*FRAME_W+beat*BEAT_W+LSB+:OUT_GROUP_W]);
+            end
+            store_words = store_words | ({OUT_GROUP_W{group_beat == beat[IDX_W-1:0]}} &
+                store_body[beat*BEAT_W+LSB+:OUT_GROUP_W]);
+            for (word = 0; word < WORDS; word = word + 1) begin
+              cut_mask = cut_mask | ({OUT_GROUP_W{frame_cut && (group_beat == beat[IDX_W-1:0]) &&
+                  (st_group_word == word[IDX_W-1:0])}} &
+                  MASKS[(beat*WORDS+word)*OUT_GROUP_W+:OUT_GROUP_W]);
+            end
+          end
+          beat_from_store = (beat_from_buffer & ~cut_mask) | (store_words & cut_mask);
+        end
+
+        // Output beat. The advances are kept nets, so that the frame ready
+        // and the store word valid select between them last.
+        (* keep *) wire load_static = !start && beat_ready_by[0];
+        (* keep *) wire load_cut = !start && beat_ready_by[1];
+        reg [OUT_GROUP_W-1:0] data_reg;
+        (* keep *) wire [OUT_GROUP_W-1:0] advance_static = !run ? data_reg : start ?
+            (data_start_static ? first_from_buffer : first_control[LSB+:OUT_GROUP_W]) :
+            (load_static ? beat_from_buffer : data_reg);
+        (* keep *) wire [OUT_GROUP_W-1:0] advance_cut = !run ? data_reg : start ?
+            (data_start_cut ? first_from_store : first_control[LSB+:OUT_GROUP_W]) :
+            (load_cut ? beat_from_store : data_reg);
+
+        always @(posedge clk) begin
+          if (free) begin
+            data_reg <= arriving ? advance_cut : advance_static;
+          end
+        end
+
+        assign out_data[LSB+:OUT_GROUP_W] = data_reg;
+      end else begin : g_content
+        // Header, control content and link-state word of the frame
+        localparam LSB = (group - OUT_GROUPS) * CONTENT_GROUP_W;
+
+        (* keep *) wire load = free && run && start;
+        reg [CONTENT_GROUP_W-1:0] data_reg;
+        wire [CONTENT_GROUP_W-1:0] content_static = data_start_static ?
+            content_data[LSB+:CONTENT_GROUP_W] : content_control[LSB+:CONTENT_GROUP_W];
+        wire [CONTENT_GROUP_W-1:0] content_cut = data_start_cut ?
+            content_data[LSB+:CONTENT_GROUP_W] : content_control[LSB+:CONTENT_GROUP_W];
+
+        always @(posedge clk) begin
+          if (load) begin
+            data_reg <= arriving ? content_cut : content_static;
+          end
+        end
+
+        assign content[LSB+:CONTENT_GROUP_W] = data_reg;
+      end
+    end
+  endgenerate
+
   assign m_frame_valid = run && out_valid_reg;
   assign m_frame_beat  = out_beat_reg;
-  assign m_frame_data  = out_data_reg;
+  assign m_frame_data  = out_data;
   assign stat_flit_tx  = run && stat_flit_reg;
 
 endmodule
