@@ -1,7 +1,13 @@
 `include "tro_defs.vh"
 
 // Link transmit handshakes, read ports, copy, frame order, PSN order and CRC
-module tro_link_tx_chk (
+module tro_link_tx_chk #(
+    parameter int WRITE_COPIES     = 8,
+    parameter int ST_COPIES        = 27,
+    parameter int ST_ACTIVE_COPIES = 47,
+    parameter int OUT_GROUPS       = 19,
+    parameter int FRAME_COPIES     = 39
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         restart,
@@ -43,7 +49,36 @@ module tro_link_tx_chk (
     input logic [                  1:0] store_owner,
     input logic [                  1:0] replay_owner,
     input logic                         data_start,
-    input logic                         frame_start
+    input logic                         frame_start,
+
+    // Register copies and their sources
+    input logic                                    st_active,
+    input logic                                    st_orphan,
+    input logic [             `TRO_BEAT_IDX_W-1:0] st_word,
+    input logic [            ST_ACTIVE_COPIES-1:0] st_active_copies,
+    input logic [                   ST_COPIES-1:0] st_orphan_copies,
+    input logic [   ST_COPIES*`TRO_BEAT_IDX_W-1:0] st_word_copies,
+    input logic [                 ST_COPIES*2-1:0] st_owner_copies,
+    input logic                                    rb_busy,
+    input logic                                    rb_active,
+    input logic                                    rb_orphan,
+    input logic [             `TRO_BEAT_IDX_W-1:0] rb_word,
+    input logic [                WRITE_COPIES-1:0] rb_active_copies,
+    input logic [                WRITE_COPIES-1:0] rb_orphan_copies,
+    input logic [WRITE_COPIES*`TRO_BEAT_IDX_W-1:0] rb_word_copies,
+    input logic [              WRITE_COPIES*2-1:0] rb_owner_copies,
+    input logic                                    out_valid,
+    input logic                                    frame_active,
+    input logic                                    frame_data,
+    input logic [                             1:0] frame_buf,
+    input logic [             `TRO_BEAT_IDX_W-1:0] frame_beat,
+    input logic [                             1:0] send_ptr,
+    input logic [                FRAME_COPIES-1:0] out_valid_copies,
+    input logic [                FRAME_COPIES-1:0] frame_active_copies,
+    input logic [                  OUT_GROUPS-1:0] frame_data_copies,
+    input logic [                OUT_GROUPS*2-1:0] frame_buf_copies,
+    input logic [  OUT_GROUPS*`TRO_BEAT_IDX_W-1:0] frame_beat_copies,
+    input logic [                OUT_GROUPS*2-1:0] send_ptr_copies
 );
 
   localparam int WORDS = `TRO_STORE_BEATS;
@@ -376,49 +411,105 @@ module tro_link_tx_chk (
   a_credit_alternates :
   assert property (@(posedge clk) rst_n |-> !credit_bad);
 
+  // Register copies equal their sources. The owner of a read is only loaded
+  // with the read, so its copies are compared while the read is on.
+  a_store_read_copies :
+  assert property (@(posedge clk) rst_n |-> st_active_copies == {ST_ACTIVE_COPIES{st_active}} &&
+      st_orphan_copies == {ST_COPIES{st_orphan}} && st_word_copies == {ST_COPIES{st_word}});
+
+  a_store_owner_copies :
+  assert property (@(posedge clk) rst_n && st_active |-> st_owner_copies == {ST_COPIES{store_owner}});
+
+  a_replay_read_copies :
+  assert property (@(posedge clk) rst_n |-> rb_active_copies == {WRITE_COPIES{rb_active}} &&
+      rb_orphan_copies == {WRITE_COPIES{rb_orphan}} && rb_word_copies == {WRITE_COPIES{rb_word}});
+
+  a_replay_owner_copies :
+  assert property (@(posedge clk)
+      rst_n && rb_busy |-> rb_owner_copies == {WRITE_COPIES{replay_owner}});
+
+  a_frame_copies :
+  assert property (@(posedge clk) rst_n |-> out_valid_copies == {FRAME_COPIES{out_valid}} &&
+      frame_active_copies == {FRAME_COPIES{frame_active}} &&
+      frame_data_copies == {OUT_GROUPS{frame_data}} && frame_buf_copies == {OUT_GROUPS{frame_buf}} &&
+      frame_beat_copies == {OUT_GROUPS{frame_beat}} && send_ptr_copies == {OUT_GROUPS{send_ptr}});
+
 endmodule
 
-bind tro_link_tx tro_link_tx_chk u_tro_link_tx_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .restart       (restart),
-    .flush         (flush),
-    .tx_enable     (tx_enable),
-    .s_desc_valid  (s_desc_valid),
-    .s_desc_ready  (s_desc_ready),
-    .s_desc        (s_desc),
-    .s_replay_valid(s_replay_valid),
-    .s_replay_ready(s_replay_ready),
-    .s_replay_ref  (s_replay_ref),
-    .s_replay_desc (s_replay_desc),
-    .m_rd_req      (m_rd_req),
-    .m_rd_slot     (m_rd_slot),
-    .m_rd_grant    (m_rd_grant),
-    .m_rd_valid    (m_rd_valid),
-    .m_rd_data     (m_rd_data),
-    .m_rbus_req    (m_rbus_req),
-    .m_rbus_ref    (m_rbus_ref),
-    .m_rbus_grant  (m_rbus_grant),
-    .m_rbus_valid  (m_rbus_valid),
-    .m_sent_valid  (m_sent_valid),
-    .m_sent_new    (m_sent_new),
-    .m_sent_ref    (m_sent_ref),
-    .m_sent_desc   (m_sent_desc),
-    .next_psn      (next_psn),
-    .free_entry    (free_entry),
-    .m_copy_valid  (m_copy_valid),
-    .m_copy_entry  (m_copy_entry),
-    .m_copy_beat   (m_copy_beat),
-    .m_copy_data   (m_copy_data),
-    .m_frame_valid (m_frame_valid),
-    .m_frame_ready (m_frame_ready),
-    .m_frame_beat  (m_frame_beat),
-    .m_frame_data  (m_frame_data),
-    .stat_flit_tx  (stat_flit_tx),
-    .store_fill    (st_write),
-    .replay_fill   (rb_word && !rb_orphan_reg),
-    .store_owner   (st_owner_reg),
-    .replay_owner  (rb_owner_reg),
-    .data_start    (start_data),
-    .frame_start   (frame_start)
+bind tro_link_tx tro_link_tx_chk #(
+    .WRITE_COPIES    (WRITE_COPIES),
+    .ST_COPIES       (ST_COPIES),
+    .ST_ACTIVE_COPIES(ST_ACTIVE_COPIES),
+    .OUT_GROUPS      (OUT_GROUPS),
+    .FRAME_COPIES    (FRAME_COPIES)
+) u_tro_link_tx_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .restart            (restart),
+    .flush              (flush),
+    .tx_enable          (tx_enable),
+    .s_desc_valid       (s_desc_valid),
+    .s_desc_ready       (s_desc_ready),
+    .s_desc             (s_desc),
+    .s_replay_valid     (s_replay_valid),
+    .s_replay_ready     (s_replay_ready),
+    .s_replay_ref       (s_replay_ref),
+    .s_replay_desc      (s_replay_desc),
+    .m_rd_req           (m_rd_req),
+    .m_rd_slot          (m_rd_slot),
+    .m_rd_grant         (m_rd_grant),
+    .m_rd_valid         (m_rd_valid),
+    .m_rd_data          (m_rd_data),
+    .m_rbus_req         (m_rbus_req),
+    .m_rbus_ref         (m_rbus_ref),
+    .m_rbus_grant       (m_rbus_grant),
+    .m_rbus_valid       (m_rbus_valid),
+    .m_sent_valid       (m_sent_valid),
+    .m_sent_new         (m_sent_new),
+    .m_sent_ref         (m_sent_ref),
+    .m_sent_desc        (m_sent_desc),
+    .next_psn           (next_psn),
+    .free_entry         (free_entry),
+    .m_copy_valid       (m_copy_valid),
+    .m_copy_entry       (m_copy_entry),
+    .m_copy_beat        (m_copy_beat),
+    .m_copy_data        (m_copy_data),
+    .m_frame_valid      (m_frame_valid),
+    .m_frame_ready      (m_frame_ready),
+    .m_frame_beat       (m_frame_beat),
+    .m_frame_data       (m_frame_data),
+    .stat_flit_tx       (stat_flit_tx),
+    .store_fill         (st_write),
+    .replay_fill        (rb_word && !rb_orphan_reg),
+    .store_owner        (st_owner_reg),
+    .replay_owner       (rb_owner_reg),
+    .data_start         (start_data),
+    .frame_start        (frame_start),
+    .st_active          (st_active_reg),
+    .st_orphan          (st_orphan_reg),
+    .st_word            (st_word_reg),
+    .st_active_copies   (st_active_copy_reg),
+    .st_orphan_copies   (st_orphan_copy_reg),
+    .st_word_copies     (st_word_copy_reg),
+    .st_owner_copies    (st_owner_copy_reg),
+    .rb_busy            (rb_busy),
+    .rb_active          (rb_active_reg),
+    .rb_orphan          (rb_orphan_reg),
+    .rb_word            (rb_word_reg),
+    .rb_active_copies   (rb_active_copy_reg),
+    .rb_orphan_copies   (rb_orphan_copy_reg),
+    .rb_word_copies     (rb_word_copy_reg),
+    .rb_owner_copies    (rb_owner_copy_reg),
+    .out_valid          (out_valid_reg),
+    .frame_active       (frame_active_reg),
+    .frame_data         (frame_data_reg),
+    .frame_buf          (frame_buf_reg),
+    .frame_beat         (frame_beat_reg),
+    .send_ptr           (send_ptr_reg),
+    .out_valid_copies   (out_valid_copy_reg),
+    .frame_active_copies(frame_active_copy_reg),
+    .frame_data_copies  (frame_data_copy_reg),
+    .frame_buf_copies   (frame_buf_copy_reg),
+    .frame_beat_copies  (frame_beat_copy_reg),
+    .send_ptr_copies    (send_ptr_copy_reg)
 );
