@@ -11,6 +11,7 @@ module tro_multipath_sched_chk #(
     input logic                              rst_n,
     input logic [PATHS*`TRO_BUNDLE_ID_W-1:0] cfg_path_bundle,
     input logic [BUNDLES-1:0]                bundle_init,
+    input logic [PATHS*`TRO_WEIGHT_W-1:0]    path_weight,
     input logic [PATHS*`TRO_PSTATE_W-1:0]    path_state,
     input logic [PATHS*`TRO_HEALTH_W-1:0]    path_health,
     input logic [PATHS*`TRO_POSITION_W-1:0]  path_position,
@@ -43,6 +44,11 @@ module tro_multipath_sched_chk #(
     input logic [PATHS-1:0]                  due_reg,
     input logic [ScoreW:0]                   score_gain   [PATHS],
     input logic [ScoreW-1:0]                 score_reg    [PATHS],
+    input logic [PATHS-1:0]                  free_room_reg,
+    input logic [PATHS-1:0]                  replay_room_reg,
+    input logic [PATHS-1:0]                  round_room_reg,
+    input logic [PATHS-1:0]                  round_score_reg,
+    input logic [`TRO_WEIGHT_W-1:0]          round_weight_reg[PATHS],
     input logic [PATHS*PATHS-1:0]            score_beats,
     input logic                              offer_taken,
     input logic [BUNDLES*BUNDLES-1:0]        bus_ahead_reg,
@@ -317,6 +323,39 @@ module tro_multipath_sched_chk #(
   assert property (@(posedge clk) rst_n |-> order_ok)
   else $error("tro_multipath_sched: score order %h does not match the scores", score_beats);
 
+  // Rooms less last cycle's takes, formed a cycle ahead into registers
+  logic [PATHS-1:0] replay_room_q;
+  logic [PATHS*`TRO_WEIGHT_W-1:0] weight_q;
+  logic [PATHS-1:0] round_expected;
+  logic round_weight_ok;
+
+  always @(posedge clk) begin
+    replay_room_q <= rst_n ? room_replay : '0;
+    weight_q <= path_weight;
+  end
+
+  assign round_expected = usable_held & room_q & ~taken_q;
+
+  always_comb begin
+    round_weight_ok = 1'b1;
+    for (int p = 0; p < PATHS; p++) begin
+      if (round_weight_reg[p] != (round_expected[p] ? weight_q[p*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] : '0))
+        round_weight_ok = 1'b0;
+    end
+  end
+
+  a_room_ahead :
+  assert property (@(posedge clk) rst_n |-> free_room_reg == (room_q & ~taken_q)
+      && replay_room_reg == (replay_room_q & ~taken_q))
+  else $error("tro_multipath_sched: rooms %b %b, expected %b %b", free_room_reg, replay_room_reg,
+      room_q & ~taken_q, replay_room_q & ~taken_q);
+
+  a_round_ahead :
+  assert property (@(posedge clk) rst_n |-> round_room_reg == round_expected
+      && round_score_reg == round_expected && round_weight_ok)
+  else $error("tro_multipath_sched: round %b %b, expected %b, or its weights differ", round_room_reg,
+      round_score_reg, round_expected);
+
   a_desc_steady :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & usable_moved) == '0)
   else $error("tro_multipath_sched: new flit offered to path %b while its bundle's usable paths change", m_desc_valid);
@@ -436,6 +475,7 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .rst_n          (rst_n),
     .cfg_path_bundle(cfg_path_bundle),
     .bundle_init    (bundle_init),
+    .path_weight    (path_weight),
     .path_state     (path_state),
     .path_health    (path_health),
     .path_position  (path_position),
@@ -466,6 +506,11 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .due_reg        (due_reg),
     .score_gain     (score_gain),
     .score_reg      (score_reg),
+    .free_room_reg  (free_room_reg),
+    .replay_room_reg(replay_room_reg),
+    .round_room_reg (round_room_reg),
+    .round_score_reg(round_score_reg),
+    .round_weight_reg(round_weight_reg),
     .score_beats    (score_beats),
     .offer_taken    (offer_taken),
     .bus_ahead_reg  (bus_ahead_reg),

@@ -231,25 +231,25 @@ module tro_multipath_sched #(
   end
 
   // Room of every path, registered because the replay buffer forms it late.
-  // The registered room has not yet seen a take of the last cycle, so a path
-  // that took a flit or a replay then is held off for one cycle.
-  reg [PATHS-1:0] room_new_reg;
-  reg [PATHS-1:0] room_replay_reg;
-  reg [PATHS-1:0] taken_reg;
+  // The registered room has not yet seen a take of this cycle, so a path
+  // that takes a flit or a replay is held off for one cycle. The take is
+  // masked in ahead of the registers, which keeps the handshake off the
+  // score update.
+  wire [PATHS-1:0] taken = (m_desc_valid & m_desc_ready) | (m_replay_valid & m_replay_ready);
+  reg  [PATHS-1:0] free_room_reg;
+  reg  [PATHS-1:0] replay_room_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      room_new_reg <= {PATHS{1'b0}};
-      room_replay_reg <= {PATHS{1'b0}};
-      taken_reg <= {PATHS{1'b0}};
+      free_room_reg   <= {PATHS{1'b0}};
+      replay_room_reg <= {PATHS{1'b0}};
     end else begin
-      room_new_reg <= room_new;
-      room_replay_reg <= room_replay;
-      taken_reg <= (m_desc_valid & m_desc_ready) | (m_replay_valid & m_replay_ready);
+      free_room_reg   <= room_new & ~taken;
+      replay_room_reg <= room_replay & ~taken;
     end
   end
 
-  wire [PATHS-1:0] replay_room = room_replay_reg & ~taken_reg;
+  wire [PATHS-1:0] replay_room = replay_room_reg;
 
   // Targets are registered, which keeps the choice off the new-flit offer.
   // A request is loaded from its second cycle on, once its target is known.
@@ -456,18 +456,39 @@ module tro_multipath_sched #(
   // usable or stops being usable, so the round, the due rule and the scores
   // take last cycle's usable flags and come from registers alone. Only the
   // ready, the replay wait and a change of the usable flags arrive late.
+  //
+  // The round's room is formed a cycle ahead, in two copies that split its
+  // readers between the pick and the score update, and the weights are
+  // kept masked by it for the round's total. This keeps heavy nets off the
+  // way from the handshake to the score adders. The copy carries keep, as
+  // synthesis would merge it.
   reg [PATHS-1:0] usable_reg;
+  reg [PATHS-1:0] round_room_reg;
+  (* keep *)
+  reg [PATHS-1:0] round_score_reg;
+  reg [WEIGHT_W-1:0] round_weight_reg[0:PATHS-1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      usable_reg <= {PATHS{1'b0}};
-    end else begin
-      usable_reg <= path_usable;
+  always @(posedge clk) begin : round_ahead
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      if (!rst_n) begin
+        usable_reg[p]       <= 1'b0;
+        round_room_reg[p]   <= 1'b0;
+        round_score_reg[p]  <= 1'b0;
+        round_weight_reg[p] <= {WEIGHT_W{1'b0}};
+      end else begin
+        usable_reg[p] <= path_usable[p];
+        round_room_reg[p] <= path_usable[p] && room_new[p] && !taken[p];
+        round_score_reg[p] <= path_usable[p] && room_new[p] && !taken[p];
+        round_weight_reg[p] <= (path_usable[p] && room_new[p] && !taken[p]) ? weight[p]
+                                                                           : {WEIGHT_W{1'b0}};
+      end
     end
   end
 
-  wire [PATHS-1:0] path_room = path_usable & room_new_reg & ~taken_reg;
-  wire [PATHS-1:0] round_room = usable_reg & room_new_reg & ~taken_reg;
+  wire [PATHS-1:0] path_room = path_usable & free_room_reg;
+  wire [PATHS-1:0] round_room = round_room_reg;
   reg  [PATHS-1:0] path_may;
 
   always @* begin : due_rule
@@ -662,8 +683,8 @@ module tro_multipath_sched #(
     for (b = 0; b < BUNDLES; b = b + 1) begin
       total[b] = {SUM_W{1'b0}};
       for (p = 0; p < PATHS; p = p + 1) begin
-        if (bundle_paths[b][p] && round_room[p]) begin
-          total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, score_weight_reg[p]};
+        if (bundle_paths[b][p]) begin
+          total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, round_weight_reg[p]};
         end
       end
     end
@@ -792,7 +813,7 @@ module tro_multipath_sched #(
 
     for (p = 0; p < PATHS; p = p + 1) begin
       score_up[p] = score_clamp(score_gain[p]);
-      score_round[p] = round_room[p] ? score_up[p] : score_reg[p];
+      score_round[p] = round_score_reg[p] ? score_up[p] : score_reg[p];
     end
   end
 
@@ -826,7 +847,7 @@ module tro_multipath_sched #(
       if (!rst_n || !path_usable[p]) begin
         score_reg[p] <= {SCORE_W{1'b0}};
         due_reg[p]   <= 1'b1;
-      end else if (score_move[p] && round_room[p]) begin
+      end else if (score_move[p] && round_score_reg[p]) begin
         score_reg[p] <= pick[p] ? score_clamp(score_lose[p]) : score_up[p];
         due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
       end else begin
