@@ -44,6 +44,7 @@ module tro_multipath_sched_chk #(
     input logic [PATHS-1:0]                  due_reg,
     input logic [ScoreW:0]                   score_gain   [PATHS],
     input logic [ScoreW-1:0]                 score_reg    [PATHS],
+    input logic [ScoreW-1:0]                 score_order_reg[PATHS],
     input logic [PATHS-1:0]                  free_room_reg,
     input logic [PATHS-1:0]                  replay_room_reg,
     input logic [PATHS-1:0]                  round_room_reg,
@@ -323,11 +324,13 @@ module tro_multipath_sched_chk #(
   assert property (@(posedge clk) rst_n |-> order_ok)
   else $error("tro_multipath_sched: score order %h does not match the scores", score_beats);
 
-  // Rooms less last cycle's takes, formed a cycle ahead into registers
+  // Rooms less last cycle's takes, formed a cycle ahead into registers, and
+  // the copy of the scores for the pairwise order
   logic [PATHS-1:0] replay_room_q;
   logic [PATHS*`TRO_WEIGHT_W-1:0] weight_q;
   logic [PATHS-1:0] round_expected;
   logic round_weight_ok;
+  logic score_copies_ok;
 
   always @(posedge clk) begin
     replay_room_q <= rst_n ? room_replay : '0;
@@ -338,9 +341,11 @@ module tro_multipath_sched_chk #(
 
   always_comb begin
     round_weight_ok = 1'b1;
+    score_copies_ok = 1'b1;
     for (int p = 0; p < PATHS; p++) begin
       if (round_weight_reg[p] != (round_expected[p] ? weight_q[p*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] : '0))
         round_weight_ok = 1'b0;
+      if (score_order_reg[p] != score_reg[p]) score_copies_ok = 1'b0;
     end
   end
 
@@ -355,6 +360,10 @@ module tro_multipath_sched_chk #(
       && round_score_reg == round_expected && round_weight_ok)
   else $error("tro_multipath_sched: round %b %b, expected %b, or its weights differ", round_room_reg,
       round_score_reg, round_expected);
+
+  a_score_copies :
+  assert property (@(posedge clk) rst_n |-> score_copies_ok)
+  else $error("tro_multipath_sched: the copy of the scores differs from the scores");
 
   a_desc_steady :
   assert property (@(posedge clk) rst_n |-> (m_desc_valid & usable_moved) == '0)
@@ -506,6 +515,7 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .due_reg        (due_reg),
     .score_gain     (score_gain),
     .score_reg      (score_reg),
+    .score_order_reg(score_order_reg),
     .free_room_reg  (free_room_reg),
     .replay_room_reg(replay_room_reg),
     .round_room_reg (round_room_reg),

@@ -424,6 +424,12 @@ module tro_multipath_sched #(
   // off the offers.
   reg [SCORE_W-1:0] score_reg[0:PATHS-1];
   reg [SCORE_W:0] score_gain[0:PATHS-1];
+
+  // Copy of the scores for the pairwise order, which reads each score some
+  // twenty times, so that the score itself drives only the gain adders and
+  // the round's select. It carries keep, as synthesis would merge it.
+  (* keep *)
+  reg [SCORE_W-1:0] score_order_reg[0:PATHS-1];
   reg [PATHS-1:0] due_reg;
   wire [PATHS-1:0] path_due = due_reg;
 
@@ -827,17 +833,27 @@ module tro_multipath_sched #(
     pair = 0;
     for (p = 0; p < PATHS; p = p + 1) begin
       for (other = p + 1; other < PATHS; other = other + 1) begin
-        order_still_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_reg[other]));
+        order_still_reg[pair] <= ($signed(score_order_reg[p]) >= $signed(score_order_reg[other]));
         if (same_bundle[p*PATHS+other]) begin
           order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_round[other]));
         end else begin
-          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_reg[other]));
+          order_first_reg[pair] <= ($signed(score_round[p]) >= $signed(score_order_reg[other]));
         end
-        order_second_reg[pair] <= ($signed(score_reg[p]) >= $signed(score_round[other]));
+        order_second_reg[pair] <= ($signed(score_order_reg[p]) >= $signed(score_round[other]));
         pair = pair + 1;
       end
     end
     moved_reg <= score_move;
+  end
+
+  reg [SCORE_W-1:0] score_next[0:PATHS-1];
+
+  always @* begin : score_result
+    integer p;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      score_next[p] = pick[p] ? score_clamp(score_lose[p]) : score_up[p];
+    end
   end
 
   always @(posedge clk) begin : score_update
@@ -845,11 +861,13 @@ module tro_multipath_sched #(
 
     for (p = 0; p < PATHS; p = p + 1) begin
       if (!rst_n || !path_usable[p]) begin
-        score_reg[p] <= {SCORE_W{1'b0}};
-        due_reg[p]   <= 1'b1;
+        score_reg[p]       <= {SCORE_W{1'b0}};
+        score_order_reg[p] <= {SCORE_W{1'b0}};
+        due_reg[p]         <= 1'b1;
       end else if (score_move[p] && round_score_reg[p]) begin
-        score_reg[p] <= pick[p] ? score_clamp(score_lose[p]) : score_up[p];
-        due_reg[p]   <= pick[p] ? due_lose[p] : due_gain[p];
+        score_reg[p]       <= score_next[p];
+        score_order_reg[p] <= score_next[p];
+        due_reg[p]         <= pick[p] ? due_lose[p] : due_gain[p];
       end else begin
         due_reg[p] <= due_hold[p];
       end
