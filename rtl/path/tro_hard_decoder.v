@@ -120,6 +120,7 @@ module tro_hard_decoder (
   wire [        `TRO_BEAT_IDX_W-1:0] pass_beat;
   wire [      `TRO_FRAME_BEAT_W-1:0] pass_data;
   wire                               block_done;
+  wire                               block_done_next;
   wire [`TRO_CODE_N*`TRO_SYND_W-1:0] row_checks;
   wire [`TRO_CODE_N*`TRO_SYND_W-1:0] column_checks;
   wire [  $clog2(`TRO_CODE_N+1)-1:0] row_corrections;
@@ -139,6 +140,7 @@ module tro_hard_decoder (
       .m_pass_beat    (pass_beat),
       .m_pass_data    (pass_data),
       .block_done     (block_done),
+      .block_done_next(block_done_next),
       .row_checks     (row_checks),
       .column_checks  (column_checks),
       .row_corrections(row_corrections)
@@ -164,6 +166,7 @@ module tro_hard_decoder (
       .rst_n              (rst_n),
       .restart            (restart),
       .start              (block_done),
+      .start_next         (block_done_next),
       .row_checks         (row_checks),
       .column_checks      (column_checks),
       .row_corrections    (row_corrections),

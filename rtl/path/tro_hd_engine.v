@@ -15,6 +15,7 @@ module tro_hd_engine #(
 
     // Block checks after the first row pass
     input wire                               start,
+    input wire                               start_next,
     input wire [`TRO_CODE_N*`TRO_SYND_W-1:0] row_checks,
     input wire [`TRO_CODE_N*`TRO_SYND_W-1:0] column_checks,
     input wire [  $clog2(`TRO_CODE_N+1)-1:0] row_corrections,
@@ -45,6 +46,8 @@ module tro_hd_engine #(
   localparam GROUPS = N / GROUP;
   localparam GROUP_COUNT_W = $clog2(GROUP + 1);
   localparam [TOTAL_W-1:0] CORRECTED_MAX = 255;
+  localparam SELECT_LINES = 2;
+  localparam SELECT_GROUPS = N / SELECT_LINES;
 
   // Step of the block in the engine, one-hot. The block's checks are loaded
   // in the start cycle itself, because the row stage starts on the next
@@ -65,19 +68,47 @@ module tro_hd_engine #(
 
   reg [STEPS-1:0] step_reg;
 
+  wire [STEPS-1:0] step_next = {step_reg[STEPS-2:0], start};
+
   always @(posedge clk) begin
     if (clear) begin
       step_reg <= {STEPS{1'b0}};
     end else begin
-      step_reg <= {step_reg[STEPS-2:0], start};
+      step_reg <= step_next;
     end
   end
 
-  wire column_decide = step_reg[STEP_COLUMN_DECIDE_FIRST] || step_reg[STEP_COLUMN_DECIDE_SECOND];
-  wire row_decide = step_reg[STEP_ROW_DECIDE];
-  wire column_apply = step_reg[STEP_COLUMN_APPLY_FIRST] || step_reg[STEP_COLUMN_APPLY_SECOND];
-  wire row_apply = step_reg[STEP_ROW_APPLY];
-  wire count_step = column_apply || row_apply;
+  // Selects of the check registers, one copy per pair of lines. Each select
+  // reaches every check and fix bit, so a single flop would drive hundreds of
+  // loads; the copies are kept apart in synthesis.
+  (* keep *)reg [SELECT_GROUPS-1:0] start_copy_reg;
+  (* keep *)reg [SELECT_GROUPS-1:0] column_decide_reg;
+  (* keep *)reg [SELECT_GROUPS-1:0] row_decide_reg;
+  (* keep *)reg [SELECT_GROUPS-1:0] column_apply_reg;
+  (* keep *)reg [SELECT_GROUPS-1:0] row_apply_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      start_copy_reg    <= {SELECT_GROUPS{1'b0}};
+      column_decide_reg <= {SELECT_GROUPS{1'b0}};
+      row_decide_reg    <= {SELECT_GROUPS{1'b0}};
+      column_apply_reg  <= {SELECT_GROUPS{1'b0}};
+      row_apply_reg     <= {SELECT_GROUPS{1'b0}};
+    end else begin
+      start_copy_reg <= {SELECT_GROUPS{start_next}};
+      column_decide_reg <= {SELECT_GROUPS{
+        step_next[STEP_COLUMN_DECIDE_FIRST] || step_next[STEP_COLUMN_DECIDE_SECOND]
+      }};
+      row_decide_reg <= {SELECT_GROUPS{step_next[STEP_ROW_DECIDE]}};
+      column_apply_reg <= {SELECT_GROUPS{
+        step_next[STEP_COLUMN_APPLY_FIRST] || step_next[STEP_COLUMN_APPLY_SECOND]
+      }};
+      row_apply_reg <= {SELECT_GROUPS{step_next[STEP_ROW_APPLY]}};
+    end
+  end
+
+  wire count_step = step_reg[STEP_COLUMN_APPLY_FIRST] || step_reg[STEP_ROW_APPLY] ||
+      step_reg[STEP_COLUMN_APPLY_SECOND];
   wire add_step = step_reg[STEP_ROW_DECIDE] || step_reg[STEP_COLUMN_DECIDE_SECOND] ||
       step_reg[STEP_RESIDUAL];
 
@@ -100,6 +131,7 @@ module tro_hd_engine #(
       wire [      N-1:0] forbidden;
       wire               correct;
       wire [  POS_W-1:0] position;
+      wire               column_decide = column_decide_reg[line/SELECT_LINES];
 
       // A column 8..56 may not fix row 56, and row 56 may not fix columns 8..56
       localparam [N-1:0] COLUMN_FORBIDDEN = SHORTENED_COLUMNS[line] ? SHORTENED_ROW : {N{1'b0}};
@@ -124,6 +156,11 @@ module tro_hd_engine #(
     for (line = 0; line < N; line = line + 1) begin : g_apply
       wire [      N-1:0] crossing;
       wire [CHECK_W-1:0] delta;
+      wire               line_start = start_copy_reg[line/SELECT_LINES];
+      wire               column_decide = column_decide_reg[line/SELECT_LINES];
+      wire               row_decide = row_decide_reg[line/SELECT_LINES];
+      wire               column_apply = column_apply_reg[line/SELECT_LINES];
+      wire               row_apply = row_apply_reg[line/SELECT_LINES];
 
       for (other = 0; other < N; other = other + 1) begin : g_crossing
         assign crossing[other] = fixes_reg[other*FIX_W+POS_W] &&
@@ -141,7 +178,7 @@ module tro_hd_engine #(
           {CHECK_W{1'b0}} : column_checks_reg[line*CHECK_W+:CHECK_W];
 
       always @(posedge clk) begin
-        if (start) begin
+        if (line_start) begin
           row_checks_reg[line*CHECK_W+:CHECK_W] <= row_checks[line*CHECK_W+:CHECK_W];
         end else if (row_decide) begin
           row_checks_reg[line*CHECK_W+:CHECK_W] <= cleared_row_check;
@@ -151,12 +188,18 @@ module tro_hd_engine #(
       end
 
       always @(posedge clk) begin
-        if (start) begin
+        if (line_start) begin
           column_checks_reg[line*CHECK_W+:CHECK_W] <= column_checks[line*CHECK_W+:CHECK_W];
         end else if (column_decide) begin
           column_checks_reg[line*CHECK_W+:CHECK_W] <= cleared_column_check;
         end else if (row_apply) begin
           column_checks_reg[line*CHECK_W+:CHECK_W] <= column_checks_reg[line*CHECK_W+:CHECK_W] ^ delta;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (column_decide || row_decide) begin
+          fixes_reg[line*FIX_W+:FIX_W] <= decided_fixes[line*FIX_W+:FIX_W];
         end
       end
     end
@@ -166,9 +209,6 @@ module tro_hd_engine #(
     if (start) begin
       slot_reg <= pass_slot;
       meta_reg <= meta;
-    end
-    if (column_decide || row_decide) begin
-      fixes_reg <= decided_fixes;
     end
     if (step_reg[STEP_COLUMN_APPLY_FIRST]) begin
       column_fixes_first_reg <= fixes_reg;

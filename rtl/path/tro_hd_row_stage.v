@@ -25,6 +25,7 @@ module tro_hd_row_stage #(
 
     // Block checks after the first row pass
     output wire                               block_done,
+    output wire                               block_done_next,
     output wire [`TRO_CODE_N*`TRO_SYND_W-1:0] row_checks,
     output wire [`TRO_CODE_N*`TRO_SYND_W-1:0] column_checks,
     output wire [  $clog2(`TRO_CODE_N+1)-1:0] row_corrections
@@ -188,7 +189,6 @@ module tro_hd_row_stage #(
   integer                         line;
   integer                         column;
 
-
   always @* begin
     corrected_data     = locate_data_reg;
     corrected_checks   = locate_rows_reg;
@@ -229,7 +229,7 @@ module tro_hd_row_stage #(
     if (clear) begin
       block_done_reg <= 1'b0;
     end else begin
-      block_done_reg <= locate_valid_reg && (locate_beat_reg == LAST_BEAT);
+      block_done_reg <= block_done_next;
     end
   end
 
@@ -248,6 +248,7 @@ module tro_hd_row_stage #(
   assign m_pass_data     = pass_data;
 
   assign block_done      = block_done_reg;
+  assign block_done_next = locate_valid_reg && (locate_beat_reg == LAST_BEAT);
   assign row_checks      = row_checks_reg;
   assign column_checks   = column_checks_reg;
   assign row_corrections = row_corrections_reg;
