@@ -150,7 +150,9 @@ module tro_hard_decoder (
   localparam FIXES_W = `TRO_CODE_N * ($clog2(`TRO_CODE_N) + 1);
 
   wire                   fixes_valid;
+  wire                   fixes_valid_next;
   wire [PASS_SLOT_W-1:0] fixes_slot;
+  wire [PASS_SLOT_W-1:0] fixes_slot_next;
   wire [    FIXES_W-1:0] column_fixes_first;
   wire [    FIXES_W-1:0] row_fixes_second;
   wire [    FIXES_W-1:0] column_fixes_second;
@@ -173,7 +175,9 @@ module tro_hard_decoder (
       .pass_slot          (block_pass_slot_reg),
       .meta               (block_meta_reg),
       .fixes_valid        (fixes_valid),
+      .fixes_valid_next   (fixes_valid_next),
       .fixes_slot         (fixes_slot),
+      .fixes_slot_next    (fixes_slot_next),
       .column_fixes_first (column_fixes_first),
       .row_fixes_second   (row_fixes_second),
       .column_fixes_second(column_fixes_second),
@@ -198,7 +202,9 @@ module tro_hard_decoder (
       .s_pass_beat        (pass_beat),
       .s_pass_data        (pass_data),
       .fixes_valid        (fixes_valid),
+      .fixes_valid_next   (fixes_valid_next),
       .fixes_slot         (fixes_slot),
+      .fixes_slot_next    (fixes_slot_next),
       .column_fixes_first (column_fixes_first),
       .row_fixes_second   (row_fixes_second),
       .column_fixes_second(column_fixes_second),

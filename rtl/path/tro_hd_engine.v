@@ -24,7 +24,9 @@ module tro_hd_engine #(
 
     // Fixes of the later passes, one entry {valid, position} per line
     output wire                                           fixes_valid,
+    output wire                                           fixes_valid_next,
     output wire [                             SLOT_W-1:0] fixes_slot,
+    output wire [                             SLOT_W-1:0] fixes_slot_next,
     output wire [`TRO_CODE_N*($clog2(`TRO_CODE_N)+1)-1:0] column_fixes_first,
     output wire [`TRO_CODE_N*($clog2(`TRO_CODE_N)+1)-1:0] row_fixes_second,
     output wire [`TRO_CODE_N*($clog2(`TRO_CODE_N)+1)-1:0] column_fixes_second,
@@ -270,7 +272,9 @@ module tro_hd_engine #(
   end
 
   assign fixes_valid         = step_reg[STEP_COLUMN_DECIDE_SECOND];
+  assign fixes_valid_next    = step_next[STEP_COLUMN_DECIDE_SECOND];
   assign fixes_slot          = slot_reg;
+  assign fixes_slot_next     = start ? pass_slot : slot_reg;
   assign column_fixes_first  = column_fixes_first_reg;
   assign row_fixes_second    = row_fixes_second_reg;
   assign column_fixes_second = decided_fixes;
