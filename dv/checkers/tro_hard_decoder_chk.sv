@@ -1,10 +1,16 @@
 `include "tro_defs.vh"
 `include "tro_bench.svh"
 
-// Assertions of the hard decoder's ports
+// Assertions of the hard decoder's ports and of its copied selects
 module tro_hard_decoder_chk #(
     parameter int LATENCY = 18,
-    parameter int PENDING = 6
+    parameter int PENDING = 6,
+    parameter int PASS_SLOTS = 3,
+    parameter int ENGINE_STEPS = 7,
+    parameter int ENGINE_GROUPS = `TRO_CODE_N / 2,
+    parameter int WORD_SELECTS = PASS_SLOTS * (`TRO_BLOCK_BEATS - 1),
+    parameter int WORD_GROUPS = (`TRO_FRAME_BEAT_W + 31) / 32,
+    parameter int FIX_GROUPS = 6
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -33,7 +39,28 @@ module tro_hard_decoder_chk #(
     input logic                         m_esc_abort,
     input logic                         esc_drop_valid,
     input logic [   `TRO_ARRIVAL_W-1:0] esc_drop_arrival,
-    input logic [$clog2(PENDING+1)-1:0] pending_count
+    input logic [$clog2(PENDING+1)-1:0] pending_count,
+
+    // Internal copies of wide selects and what they copy
+    input logic                                  engine_start,
+    input logic [              ENGINE_STEPS-1:0] engine_step,
+    input logic [             ENGINE_GROUPS-1:0] engine_start_copies,
+    input logic [             ENGINE_GROUPS-1:0] engine_column_decide,
+    input logic [             ENGINE_GROUPS-1:0] engine_row_decide,
+    input logic [             ENGINE_GROUPS-1:0] engine_column_apply,
+    input logic [             ENGINE_GROUPS-1:0] engine_row_apply,
+    input logic                                  frame_fixes_valid,
+    input logic [      $clog2(PASS_SLOTS+1)-1:0] frame_fixes_slot,
+    input logic                                  frame_stream_valid,
+    input logic [           `TRO_BEAT_IDX_W-1:0] frame_stream_beat,
+    input logic [      $clog2(PASS_SLOTS+1)-1:0] frame_stream_slot,
+    input logic                                  frame_stream_fixes,
+    input logic [               WORD_GROUPS-1:0] frame_load_copies,
+    input logic [  WORD_GROUPS*WORD_SELECTS-1:0] frame_select_copies,
+    input logic [                PASS_SLOTS-1:0] frame_last_selects,
+    input logic [                FIX_GROUPS-1:0] frame_fix_load_copies,
+    input logic [                FIX_GROUPS-1:0] frame_fix_fixes_copies,
+    input logic [FIX_GROUPS*`TRO_BEAT_IDX_W-1:0] frame_fix_beat_copies
 );
 
   localparam int N = `TRO_CODE_N;
@@ -289,35 +316,155 @@ module tro_hard_decoder_chk #(
   a_waiting_list_bound :
   assert property (@(posedge clk) rst_n |-> pending_count <= PENDING_MAX);
 
+  // Copies of wide selects. Each copy, or each register formed a cycle ahead,
+  // must equal what it stands for in every cycle once reset has been seen.
+  localparam int STEP_COLUMN_DECIDE_FIRST = 0;
+  localparam int STEP_COLUMN_APPLY_FIRST = 1;
+  localparam int STEP_ROW_DECIDE = 2;
+  localparam int STEP_ROW_APPLY = 3;
+  localparam int STEP_COLUMN_DECIDE_SECOND = 4;
+  localparam int STEP_COLUMN_APPLY_SECOND = 5;
+
+  // The word selects are formed from the stream's own copy of fixes_valid,
+  // so they hold their reset value one cycle after the other copies.
+  logic reset_seen = 1'b0;
+  logic select_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) select_reset_seen <= 1'b1;
+  end
+
+  a_engine_start_copies :
+  assert property (@(posedge clk) reset_seen |->
+      engine_start_copies == {ENGINE_GROUPS{engine_start}});
+
+  a_engine_column_decide_copies :
+  assert property (@(posedge clk) reset_seen |->
+      engine_column_decide == {ENGINE_GROUPS{
+        engine_step[STEP_COLUMN_DECIDE_FIRST] || engine_step[STEP_COLUMN_DECIDE_SECOND]
+      }});
+
+  a_engine_row_decide_copies :
+  assert property (@(posedge clk) reset_seen |->
+      engine_row_decide == {ENGINE_GROUPS{engine_step[STEP_ROW_DECIDE]}});
+
+  a_engine_column_apply_copies :
+  assert property (@(posedge clk) reset_seen |->
+      engine_column_apply == {ENGINE_GROUPS{
+        engine_step[STEP_COLUMN_APPLY_FIRST] || engine_step[STEP_COLUMN_APPLY_SECOND]
+      }});
+
+  a_engine_row_apply_copies :
+  assert property (@(posedge clk) reset_seen |->
+      engine_row_apply == {ENGINE_GROUPS{engine_step[STEP_ROW_APPLY]}});
+
+  // Next word of the frame stream: beat 0 of the new block's slot when the
+  // fixes arrive, else the stream's next beat
+  logic                       frame_ahead_load;
+  logic [`TRO_BEAT_IDX_W-1:0] frame_stream_next_beat;
+  logic [`TRO_BEAT_IDX_W-1:0] frame_ahead_beat;
+  logic [$clog2(PASS_SLOTS+1)-1:0] frame_ahead_slot;
+
+  assign frame_ahead_load = frame_fixes_valid || (frame_stream_valid && frame_stream_beat != LAST_BEAT);
+  assign frame_stream_next_beat = frame_stream_beat + 1'b1;
+  assign frame_ahead_beat = frame_fixes_valid ? '0 : frame_stream_next_beat;
+  assign frame_ahead_slot = frame_fixes_valid ? frame_fixes_slot : frame_stream_slot;
+
+  a_frame_stream_fixes_copy :
+  assert property (@(posedge clk) reset_seen |->
+      frame_stream_fixes == frame_fixes_valid);
+
+  a_frame_load_copies :
+  assert property (@(posedge clk) reset_seen |->
+      frame_load_copies == {WORD_GROUPS{frame_ahead_load}});
+
+  a_frame_fix_load_copies :
+  assert property (@(posedge clk) reset_seen |->
+      frame_fix_load_copies == {FIX_GROUPS{frame_ahead_load}});
+
+  a_frame_fix_fixes_copies :
+  assert property (@(posedge clk) reset_seen |->
+      frame_fix_fixes_copies == {FIX_GROUPS{frame_fixes_valid}});
+
+  a_frame_fix_beat_copies :
+  assert property (@(posedge clk) reset_seen |->
+      frame_fix_beat_copies == {FIX_GROUPS{frame_stream_next_beat}});
+
+  // One-hot of the next word's slot and beat. The slot registers have no
+  // reset, so before the first block the decode is checked only where known.
+  logic [WORD_SELECTS-1:0] word_select;
+  logic [  PASS_SLOTS-1:0] last_select;
+
+  always_comb begin
+    for (int slot = 0; slot < PASS_SLOTS; slot++) begin
+      for (int beat = 0; beat < BEATS - 1; beat++) begin
+        word_select[slot*(BEATS-1)+beat] = frame_ahead_slot == $bits(frame_ahead_slot)'(slot) &&
+            frame_ahead_beat == `TRO_BEAT_IDX_W'(beat);
+      end
+      last_select[slot] = frame_ahead_slot == $bits(frame_ahead_slot)'(slot) &&
+          frame_ahead_beat == LAST_BEAT;
+    end
+  end
+
+  a_frame_select_copies :
+  assert property (@(posedge clk)
+      select_reset_seen && (frame_ahead_load || !$isunknown(word_select)) |->
+      frame_select_copies == {WORD_GROUPS{word_select}});
+
+  a_frame_last_selects :
+  assert property (@(posedge clk)
+      select_reset_seen && (frame_ahead_load || !$isunknown(last_select)) |->
+      frame_last_selects == last_select);
+
 endmodule
 
 bind tro_hard_decoder tro_hard_decoder_chk u_tro_hard_decoder_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .restart            (restart),
-    .epoch              (epoch),
-    .s_blk_valid        (s_blk_valid),
-    .s_blk_beat         (s_blk_beat),
-    .s_blk_data         (s_blk_data),
-    .s_blk_abort        (s_blk_abort),
-    .m_frame_valid      (m_frame_valid),
-    .m_frame_beat       (m_frame_beat),
-    .m_frame_data       (m_frame_data),
-    .m_verdict_valid    (m_verdict_valid),
-    .m_verdict_ok       (m_verdict_ok),
-    .m_verdict_escalate (m_verdict_escalate),
-    .m_verdict_corrected(m_verdict_corrected),
-    .m_verdict_arrival  (m_verdict_arrival),
-    .m_esc_req          (m_esc_req),
-    .m_esc_tag          (m_esc_tag),
-    .m_esc_grant        (m_esc_grant),
-    .m_esc_refuse       (m_esc_refuse),
-    .m_esc_valid        (m_esc_valid),
-    .m_esc_ready        (m_esc_ready),
-    .m_esc_beat         (m_esc_beat),
-    .m_esc_data         (m_esc_data),
-    .m_esc_abort        (m_esc_abort),
-    .esc_drop_valid     (esc_drop_valid),
-    .esc_drop_arrival   (esc_drop_arrival),
-    .pending_count      (u_escalation.pending_count_reg)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .restart               (restart),
+    .epoch                 (epoch),
+    .s_blk_valid           (s_blk_valid),
+    .s_blk_beat            (s_blk_beat),
+    .s_blk_data            (s_blk_data),
+    .s_blk_abort           (s_blk_abort),
+    .m_frame_valid         (m_frame_valid),
+    .m_frame_beat          (m_frame_beat),
+    .m_frame_data          (m_frame_data),
+    .m_verdict_valid       (m_verdict_valid),
+    .m_verdict_ok          (m_verdict_ok),
+    .m_verdict_escalate    (m_verdict_escalate),
+    .m_verdict_corrected   (m_verdict_corrected),
+    .m_verdict_arrival     (m_verdict_arrival),
+    .m_esc_req             (m_esc_req),
+    .m_esc_tag             (m_esc_tag),
+    .m_esc_grant           (m_esc_grant),
+    .m_esc_refuse          (m_esc_refuse),
+    .m_esc_valid           (m_esc_valid),
+    .m_esc_ready           (m_esc_ready),
+    .m_esc_beat            (m_esc_beat),
+    .m_esc_data            (m_esc_data),
+    .m_esc_abort           (m_esc_abort),
+    .esc_drop_valid        (esc_drop_valid),
+    .esc_drop_arrival      (esc_drop_arrival),
+    .pending_count         (u_escalation.pending_count_reg),
+    .engine_start          (u_engine.start),
+    .engine_step           (u_engine.step_reg),
+    .engine_start_copies   (u_engine.start_copy_reg),
+    .engine_column_decide  (u_engine.column_decide_reg),
+    .engine_row_decide     (u_engine.row_decide_reg),
+    .engine_column_apply   (u_engine.column_apply_reg),
+    .engine_row_apply      (u_engine.row_apply_reg),
+    .frame_fixes_valid     (u_frame_out.fixes_valid),
+    .frame_fixes_slot      (u_frame_out.fixes_slot),
+    .frame_stream_valid    (u_frame_out.stream_valid_reg),
+    .frame_stream_beat     (u_frame_out.stream_beat_reg),
+    .frame_stream_slot     (u_frame_out.stream_slot_reg),
+    .frame_stream_fixes    (u_frame_out.stream_fixes_reg),
+    .frame_load_copies     (u_frame_out.load_copy_reg),
+    .frame_select_copies   (u_frame_out.select_copy_reg),
+    .frame_last_selects    (u_frame_out.last_select_reg),
+    .frame_fix_load_copies (u_frame_out.fix_load_copy_reg),
+    .frame_fix_fixes_copies(u_frame_out.fix_fixes_copy_reg),
+    .frame_fix_beat_copies (u_frame_out.fix_beat_copy_reg)
 );
