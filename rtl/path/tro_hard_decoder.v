@@ -120,6 +120,7 @@ module tro_hard_decoder (
   wire [        `TRO_BEAT_IDX_W-1:0] pass_beat;
   wire [      `TRO_FRAME_BEAT_W-1:0] pass_data;
   wire                               block_done;
+  wire                               block_done_next;
   wire [`TRO_CODE_N*`TRO_SYND_W-1:0] row_checks;
   wire [`TRO_CODE_N*`TRO_SYND_W-1:0] column_checks;
   wire [  $clog2(`TRO_CODE_N+1)-1:0] row_corrections;
@@ -139,6 +140,7 @@ module tro_hard_decoder (
       .m_pass_beat    (pass_beat),
       .m_pass_data    (pass_data),
       .block_done     (block_done),
+      .block_done_next(block_done_next),
       .row_checks     (row_checks),
       .column_checks  (column_checks),
       .row_corrections(row_corrections)
@@ -148,7 +150,9 @@ module tro_hard_decoder (
   localparam FIXES_W = `TRO_CODE_N * ($clog2(`TRO_CODE_N) + 1);
 
   wire                   fixes_valid;
+  wire                   fixes_valid_next;
   wire [PASS_SLOT_W-1:0] fixes_slot;
+  wire [PASS_SLOT_W-1:0] fixes_slot_next;
   wire [    FIXES_W-1:0] column_fixes_first;
   wire [    FIXES_W-1:0] row_fixes_second;
   wire [    FIXES_W-1:0] column_fixes_second;
@@ -164,13 +168,16 @@ module tro_hard_decoder (
       .rst_n              (rst_n),
       .restart            (restart),
       .start              (block_done),
+      .start_next         (block_done_next),
       .row_checks         (row_checks),
       .column_checks      (column_checks),
       .row_corrections    (row_corrections),
       .pass_slot          (block_pass_slot_reg),
       .meta               (block_meta_reg),
       .fixes_valid        (fixes_valid),
+      .fixes_valid_next   (fixes_valid_next),
       .fixes_slot         (fixes_slot),
+      .fixes_slot_next    (fixes_slot_next),
       .column_fixes_first (column_fixes_first),
       .row_fixes_second   (row_fixes_second),
       .column_fixes_second(column_fixes_second),
@@ -195,7 +202,9 @@ module tro_hard_decoder (
       .s_pass_beat        (pass_beat),
       .s_pass_data        (pass_data),
       .fixes_valid        (fixes_valid),
+      .fixes_valid_next   (fixes_valid_next),
       .fixes_slot         (fixes_slot),
+      .fixes_slot_next    (fixes_slot_next),
       .column_fixes_first (column_fixes_first),
       .row_fixes_second   (row_fixes_second),
       .column_fixes_second(column_fixes_second),
