@@ -92,8 +92,18 @@ read_rtl {*}$read_options {*}$files
 read_sdc [need_env SYN_SDC]
 
 # Buffer trees for signals read by many register and macro pins are built
-# here and not left to layout, so that the reports time the netlist as it is
-set_layout_estimate -figures {pin_trees 4}
+# here and not left to layout, so that the reports time the netlist as it is.
+# SYN_AIM, where set, is the share of the period that the netlist is built
+# for (1 by default).
+set figures {pin_trees 4}
+if {[info exists ::env(SYN_AIM)] && [string trim $::env(SYN_AIM)] ne ""} {
+  set aim [string trim $::env(SYN_AIM)]
+  if {![string is double -strict $aim] || $aim <= 0.5 || $aim > 1.0} {
+    error "synth.tcl: SYN_AIM must be a share of the period above 0.5 and up to 1, not '$aim'"
+  }
+  lappend figures aim $aim
+}
+set_layout_estimate -figures $figures
 synthesize
 
 # Reports
