@@ -296,7 +296,7 @@ synth: $(SYNTH_RESULTS)
 	@$(PYTHON) scripts/summarize --label synth $(SYNTH_RESULTS)
 
 $(BUILD)/synth/%.result: FORCE
-	@SYN_INTENDED_LATCHES='$(SYN_LATCHES_$*)' scripts/check --key synth:$* --out $@ --timeout $(SYNTH_TIMEOUT) -- \
+	@SYN_INTENDED_LATCHES='$(SYN_LATCHES_$*)' SYN_AIM='$(SYN_AIM_$*)' scripts/check --key synth:$* --out $@ --timeout $(SYNTH_TIMEOUT) -- \
 	  $(SYNTH_UNIT) $(SYN_TOP_$*) $(BUILD)/synth/$* $(SYN_LIST_$*) $(SYN_PARAMS_$*)
 
 # Equivalence of every synthesized unit with its RTL, outside CI

@@ -50,6 +50,13 @@ SYN_TOP_tro_top := tro_top
 SYN_LIST_tro_top := rtl/top.f
 SYN_LATCHES_tro_top := *enable_latch*
 
+# The whole block is never laid out, so no repair buffers its wide nets, and
+# its timing report counts them as they stand. It is therefore built for 90%
+# of the period, which leaves that report room for them. The clock it is
+# timed against stays 533 MHz. The units keep the full period, because
+# layout repairs their nets.
+SYN_AIM_tro_top := 0.9
+
 SYN_TOP_tro_csr := tro_csr
 SYN_LIST_tro_csr := rtl/csr.f
 
