@@ -89,59 +89,24 @@ module tro_link_tx (
   localparam PSN_W = `TRO_PSN_W;
   localparam ENTRY_W = `TRO_REPLAY_ID_W;
   localparam SLOT_ID_W = `TRO_SLOT_ID_W;
-  localparam POSITIONS = `TRO_POSITIONS;
-  localparam POSITION_W = `TRO_POSITION_W;
-  localparam WIN_W = `TRO_WIN_W;
-  localparam CHUNK_W = `TRO_ACK_CHUNK_W;
-  localparam CHUNK_BITS = `TRO_ACK_MAP_W;
-  localparam CREDIT_W = `TRO_CREDIT_W;
   localparam BEAT_W = `TRO_FRAME_BEAT_W;
-  localparam HDR_W = `TRO_HDR_W;
-  localparam LS_W = `TRO_LINK_STATE_W;
   localparam PAYLOAD_W = `TRO_PAYLOAD_W;
-  localparam COVER_W = `TRO_CRC_LSB;
-  localparam CRC_W = `TRO_CRC_W;
-  localparam CTL_W = 2 * `TRO_SLOT_W;
-  localparam REC_W = `TRO_CTL_RECORD_W;
-  localparam REC_USED_W = `TRO_WIN_CHANGED + 1;
-  localparam HEADER_REC_W = 2 + PSN_W + CHUNK_W + CHUNK_BITS;
-  localparam FIRST_LOW_W = BEAT_W - HDR_W;
-  localparam LAST_TAIL_W = `TRO_FRAME_LAST_BEAT_W;
   localparam [IDX_W-1:0] LAST_WORD = WORDS - 1;
   localparam LAST_BEAT_INDEX = `TRO_FRAME_BEATS - 1;
   localparam CRC_BEAT_INDEX = `TRO_FRAME_BEATS - 2;
   localparam [IDX_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[IDX_W-1:0];
   localparam [IDX_W-1:0] CRC_BEAT = CRC_BEAT_INDEX[IDX_W-1:0];
   localparam [IDX_W-1:0] ALL_WORDS = WORDS;
-  localparam [31:0] CRC_POLY = 32'hedb88320;
 
   // Register copies. A copy of a select register serves one group of bits,
   // so that no register and no late gate drives more than a few dozen loads.
   localparam WRITE_COPIES = 8;
   localparam OUT_GROUPS = 19;
-  localparam OUT_GROUP_W = BEAT_W / OUT_GROUPS;
-  localparam CONTENT_W = CTL_W + HDR_W + LS_W;
   localparam CONTENT_GROUPS = 20;
-  localparam CONTENT_GROUP_W = CONTENT_W / CONTENT_GROUPS;
   localparam FRAME_COPIES = OUT_GROUPS + CONTENT_GROUPS;
   localparam ST_COPIES = WRITE_COPIES + OUT_GROUPS;
-  localparam ST_ACTIVE_COPIES = ST_COPIES + CONTENT_GROUPS;
+  localparam ST_ACTIVE_COPIES = WRITE_COPIES + FRAME_COPIES;
   localparam COPY_GROUP_W = WORD_W / WRITE_COPIES;
-
-  // CRC register advanced over zero bits
-  function [31:0] advance_zero;
-    input [31:0] value;
-    input integer bits;
-    integer step;
-    begin
-      advance_zero = value;
-      for (step = 0; step < bits; step = step + 1) begin
-        advance_zero = advance_zero[0] ? ((advance_zero >> 1) ^ CRC_POLY) : (advance_zero >> 1);
-      end
-    end
-  endfunction
-
-  localparam [31:0] INIT_ADVANCED = advance_zero(`TRO_CRC_INIT, COVER_W);
 
   wire run = rst_n && !restart && tx_enable;
 
@@ -165,10 +130,9 @@ module tro_link_tx (
   reg st_pend_orphan_reg;
   reg st_active_reg;
   reg st_orphan_reg;
-  reg rb_queue_valid_reg;
-  reg rb_req_reg;
-  reg rb_active_reg;
-  reg rb_orphan_reg;
+  wire rb_queue_valid;
+  wire rb_busy;
+  wire rb_orphan;
 
   // A flush drops every flit held here except a data frame already on the
   // line. The data frame that starts in the flush cycle counts as on the line.
@@ -177,13 +141,12 @@ module tro_link_tx (
 
   // A read left over from before a restart or a flush must end before its
   // buffer is used again
-  wire rb_busy = rb_req_reg || rb_active_reg;
   wire orphan_pending = (st_queue_valid_reg && st_queue_orphan_reg) ||
       (st_req_reg && st_req_orphan_reg) || (st_pend_reg && st_pend_orphan_reg) ||
-      (st_active_reg && st_orphan_reg) || (rb_busy && rb_orphan_reg);
+      (st_active_reg && st_orphan_reg) || (rb_busy && rb_orphan);
   wire take_allowed = run && !flush && !occupied_reg[take_ptr_reg] && !orphan_pending;
 
-  assign s_replay_ready = take_allowed && !rb_queue_valid_reg;
+  assign s_replay_ready = take_allowed && !rb_queue_valid;
   assign s_desc_ready   = take_allowed && !st_queue_valid_reg && !s_replay_valid;
 
   wire take_replay = s_replay_valid && s_replay_ready;
@@ -410,178 +373,43 @@ module tro_link_tx (
   assign m_copy_beat = copy_beat_reg;
   assign m_copy_data = copy_data;
 
-  // Replay data bus reads. A queued read is dropped by a restart, but a
-  // request already raised is held to its grant and its beats are absorbed.
-
-  reg [REF_W-1:0] rb_queue_ref_reg;
-  reg [BUF_W-1:0] rb_queue_owner_reg;
-  reg [REF_W-1:0] rb_ref_reg;
-  reg [BUF_W-1:0] rb_owner_reg;
-  reg [IDX_W-1:0] rb_word_reg;
-
-  wire rb_word = rb_active_reg && m_rbus_valid;
-  wire rb_last = rb_word && (rb_word_reg == LAST_WORD);
-  wire rb_load = (!rb_busy || rb_last) && ((rb_queue_valid_reg && !stop && !flush) || take_replay);
-
-  // A replay frame starts only with all its words in, so no replay read
-  // belongs to the frame a flush keeps
-  wire rb_drop = stop || flush;
-
-  // Active read
-  reg rb_active_next;
-  reg rb_orphan_next;
-  reg [IDX_W-1:0] rb_word_next;
-  reg [BUF_W-1:0] rb_owner_next;
-  always @(*) begin
-    rb_active_next = rb_active_reg;
-    rb_orphan_next = rb_orphan_reg;
-    rb_word_next   = rb_word_reg;
-    rb_owner_next  = rb_owner_reg;
-    if (rb_req_reg && m_rbus_grant) begin
-      rb_active_next = 1'b1;
-      rb_word_next   = {IDX_W{1'b0}};
-    end
-    if (rb_word) begin
-      rb_word_next = rb_word_reg + 1'b1;
-      if (rb_last) begin
-        rb_active_next = 1'b0;
-      end
-    end
-    if (rb_drop) begin
-      rb_orphan_next = 1'b1;
-    end
-    if (rb_load) begin
-      rb_orphan_next = 1'b0;
-      rb_owner_next  = rb_queue_valid_reg ? rb_queue_owner_reg : take_ptr_reg;
-    end
-  end
-
-  // Copies of the active read for the buffer writes
-  (* keep *) reg [WRITE_COPIES-1:0] rb_active_copy_reg;
-  (* keep *) reg [WRITE_COPIES-1:0] rb_orphan_copy_reg;
-  (* keep *) reg [WRITE_COPIES*IDX_W-1:0] rb_word_copy_reg;
-  (* keep *) reg [WRITE_COPIES*BUF_W-1:0] rb_owner_copy_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rb_queue_valid_reg <= 1'b0;
-      rb_req_reg <= 1'b0;
-      rb_active_reg <= 1'b0;
-      rb_orphan_reg <= 1'b0;
-      rb_word_reg <= {IDX_W{1'b0}};
-      rb_active_copy_reg <= {WRITE_COPIES{1'b0}};
-      rb_orphan_copy_reg <= {WRITE_COPIES{1'b0}};
-      rb_word_copy_reg <= {(WRITE_COPIES * IDX_W) {1'b0}};
-    end else begin
-      rb_active_reg <= rb_active_next;
-      rb_orphan_reg <= rb_orphan_next;
-      rb_word_reg <= rb_word_next;
-      rb_active_copy_reg <= {WRITE_COPIES{rb_active_next}};
-      rb_orphan_copy_reg <= {WRITE_COPIES{rb_orphan_next}};
-      rb_word_copy_reg <= {WRITE_COPIES{rb_word_next}};
-
-      if (rb_req_reg && m_rbus_grant) begin
-        rb_req_reg <= 1'b0;
-      end
-      if (rb_load) begin
-        rb_req_reg <= 1'b1;
-      end
-
-      if (rb_drop) begin
-        rb_queue_valid_reg <= 1'b0;
-      end else if (rb_load && rb_queue_valid_reg) begin
-        rb_queue_valid_reg <= take_replay;
-      end else if (take_replay && !rb_load) begin
-        rb_queue_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rb_load) begin
-      rb_ref_reg <= rb_queue_valid_reg ? rb_queue_ref_reg : s_replay_ref;
-    end
-    rb_owner_reg <= rb_owner_next;
-    rb_owner_copy_reg <= {WRITE_COPIES{rb_owner_next}};
-
-    if (take_replay) begin
-      rb_queue_ref_reg   <= s_replay_ref;
-      rb_queue_owner_reg <= take_ptr_reg;
-    end
-  end
-
-  assign m_rbus_req = rst_n && rb_req_reg;
-  assign m_rbus_ref = rb_ref_reg;
-
-  // Payload buffers
-
-  wire [31:0] st_term;
-  wire [31:0] rb_term;
-
-  tro_crc32_data #(
-      .DATA_W(WORD_W)
-  ) u_store_term (
-      .data    (m_rd_data),
-      .crc_term(st_term)
-  );
-
-  tro_crc32_data #(
-      .DATA_W(WORD_W)
-  ) u_replay_term (
-      .data    (m_rbus_data),
-      .crc_term(rb_term)
-  );
+  // Replay data bus reads and payload buffers
 
   wire [BUFFERS*PAYLOAD_W-1:0] buf_payload;
   wire [    BUFFERS*IDX_W-1:0] buf_words_in;
   wire [       BUFFERS*32-1:0] buf_crc;
 
-  // Each buffer gets the word a read writes next decoded from register
-  // copies, so the word valids only gate the enables
-  genvar buffer;
-  genvar word_index;
-  generate
-    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buffer
-      wire [WRITE_COPIES-1:0] store_target;
-      wire replay_target = rb_active_reg && !rb_orphan_reg && (rb_owner_reg == buffer);
-      wire [WORDS*WRITE_COPIES-1:0] store_select;
-      wire [WORDS*WRITE_COPIES-1:0] replay_select;
-
-      for (copy = 0; copy < WRITE_COPIES; copy = copy + 1) begin : g_copy
-        assign store_target[copy] = st_active_copy_reg[copy] && !st_orphan_copy_reg[copy] &&
-            (st_owner_copy_reg[copy*BUF_W+:BUF_W] == buffer);
-
-        for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_word
-          assign store_select[word_index*WRITE_COPIES+copy] = store_target[copy] &&
-              (st_word_copy_reg[copy*IDX_W+:IDX_W] == word_index);
-          assign replay_select[word_index*WRITE_COPIES+copy] = rb_active_copy_reg[copy] &&
-              !rb_orphan_copy_reg[copy] && (rb_owner_copy_reg[copy*BUF_W+:BUF_W] == buffer) &&
-              (rb_word_copy_reg[copy*IDX_W+:IDX_W] == word_index);
-        end
-      end
-
-      tro_ltx_buffer #(
-          .GROUPS(WRITE_COPIES)
-      ) u_buffer (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .clear          (take && (take_ptr_reg == buffer)),
-          .s_store_valid  (m_rd_valid),
-          .s_store_target (store_target),
-          .s_store_select (store_select),
-          .s_store_data   (m_rd_data),
-          .s_store_term   (st_term),
-          .s_replay_valid (m_rbus_valid),
-          .s_replay_target(replay_target),
-          .s_replay_select(replay_select),
-          .s_replay_data  (m_rbus_data),
-          .s_replay_term  (rb_term),
-          .payload        (buf_payload[buffer*PAYLOAD_W+:PAYLOAD_W]),
-          .words_in       (buf_words_in[buffer*IDX_W+:IDX_W]),
-          .payload_crc    (buf_crc[buffer*32+:32])
-      );
-    end
-  endgenerate
+  tro_ltx_payload #(
+      .BUFFERS     (BUFFERS),
+      .BUF_W       (BUF_W),
+      .WRITE_COPIES(WRITE_COPIES)
+  ) u_payload (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stop            (stop),
+      .flush           (flush),
+      .take            (take),
+      .take_replay     (take_replay),
+      .take_ptr        (take_ptr_reg),
+      .s_replay_ref    (s_replay_ref),
+      .rb_queue_valid  (rb_queue_valid),
+      .rb_busy         (rb_busy),
+      .rb_orphan       (rb_orphan),
+      .m_rbus_req      (m_rbus_req),
+      .m_rbus_ref      (m_rbus_ref),
+      .m_rbus_grant    (m_rbus_grant),
+      .m_rbus_valid    (m_rbus_valid),
+      .m_rbus_data     (m_rbus_data),
+      .m_rd_valid      (m_rd_valid),
+      .m_rd_data       (m_rd_data),
+      .st_active_copies(st_active_copy_reg[WRITE_COPIES-1:0]),
+      .st_orphan_copies(st_orphan_copy_reg[WRITE_COPIES-1:0]),
+      .st_word_copies  (st_word_copy_reg[WRITE_COPIES*IDX_W-1:0]),
+      .st_owner_copies (st_owner_copy_reg[WRITE_COPIES*BUF_W-1:0]),
+      .buf_payload     (buf_payload),
+      .buf_words_in    (buf_words_in),
+      .buf_crc         (buf_crc)
+  );
 
   // Buffer order and contents
   always @(posedge clk) begin
@@ -633,144 +461,7 @@ module tro_link_tx (
   wire [PSN_W-1:0] head_psn_next = head_psn + 1'b1;
   assign flush_psn = start_data ? head_psn_next : control_psn;
 
-  // ACK record: changed records first, round robin over the positions
-  reg [POSITION_W-1:0] rr_last_reg;
-  reg [POSITIONS*CHUNK_W-1:0] chunk_reg;
-  reg credit_vc_reg;
-
-  wire [POSITIONS-1:0] win_valid;
-  wire [POSITIONS-1:0] win_changed;
-  wire [POSITIONS-1:0] ack_candidates;
-  wire [POSITIONS*REC_W-1:0] records;
-  wire [POSITIONS*HEADER_REC_W-1:0] header_records;
-
-  genvar position;
-  generate
-    for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
-      wire [WIN_W-1:0] window = windows[position*WIN_W+:WIN_W];
-      assign win_valid[position] = window[`TRO_WIN_VALID];
-      assign win_changed[position] = window[`TRO_WIN_CHANGED];
-
-      // Record of the control flit: valid bit, then the window fields
-      assign records[position*REC_W+:REC_W] = window[`TRO_WIN_VALID] ?
-          {{(REC_W - REC_USED_W) {1'b0}}, window[`TRO_WIN_MAP], window[`TRO_WIN_NAK],
-           window[`TRO_WIN_BASE], window[`TRO_WIN_EPOCH], 1'b1} : {REC_W{1'b0}};
-
-      // Header record with this position's next chunk, formed ahead of the
-      // choice to keep the window mux off the round-robin path
-      wire [CHUNK_W-1:0] chunk = chunk_reg[position*CHUNK_W+:CHUNK_W];
-      wire [`TRO_PSN_WINDOW-1:0] map = window[`TRO_WIN_MAP];
-      assign header_records[position*HEADER_REC_W+:HEADER_REC_W] = {
-        map[chunk*CHUNK_BITS+:CHUNK_BITS],
-        chunk,
-        window[`TRO_WIN_NAK],
-        window[`TRO_WIN_BASE],
-        window[`TRO_WIN_EPOCH]
-      };
-    end
-  endgenerate
-
-  assign ack_candidates = (|(win_valid & win_changed)) ? (win_valid & win_changed) : win_valid;
-
-  reg     [POSITION_W-1:0] ack_position;
-  reg     [POSITION_W-1:0] probe;
-  integer                  offset;
-  always @(*) begin
-    ack_position = cfg_position;
-    for (offset = POSITIONS; offset >= 1; offset = offset - 1) begin
-      probe = rr_last_reg + offset[POSITION_W-1:0];
-      if (ack_candidates[probe]) begin
-        ack_position = probe;
-      end
-    end
-  end
-
-  wire [HEADER_REC_W-1:0] ack_record = header_records[ack_position*HEADER_REC_W+:HEADER_REC_W];
-  wire [CHUNK_W-1:0] ack_chunk = ack_record[HEADER_REC_W-CHUNK_BITS-1-:CHUNK_W];
-  wire [CREDIT_W-1:0] credit_now = credit_count[credit_vc_reg*CREDIT_W+:CREDIT_W];
-
-  // Headers of a control flit and of a data flit
-  reg [HDR_W-1:0] header_control;
-  reg [HDR_W-1:0] header_data;
-  always @(*) begin
-    header_control = {HDR_W{1'b0}};
-    header_control[`TRO_HDR_KIND] = `TRO_KIND_CONTROL;
-    header_control[`TRO_HDR_EPOCH] = tx_epoch;
-    header_control[`TRO_HDR_PSN] = control_psn;
-    header_control[`TRO_HDR_ACK_PATH] = ack_position;
-    {header_control[`TRO_HDR_ACK_MAP], header_control[`TRO_HDR_ACK_CHUNK],
-     header_control[`TRO_HDR_ACK_NAK], header_control[`TRO_HDR_ACK_BASE],
-     header_control[`TRO_HDR_ACK_EPOCH]} = ack_record;
-    header_control[`TRO_HDR_CREDIT_VC] = credit_vc_reg;
-    header_control[`TRO_HDR_CREDIT_COUNT] = credit_now;
-    header_control[`TRO_HDR_RX_HEALTH] = rx_health;
-
-    header_data = header_control;
-    header_data[`TRO_HDR_KIND] = `TRO_KIND_DATA;
-    header_data[`TRO_HDR_PSN] = head_psn;
-    header_data[`TRO_HDR_VC] = head_fields[0];
-    header_data[`TRO_HDR_BSN] = head_fields[BSN_W:1];
-    header_data[`TRO_HDR_DEST] = head_fields[FIELDS_W-1-:NODE_W];
-  end
-
-  // Control content: four records and the info word
-  reg [`TRO_SLOT_W-1:0] info_now;
-  always @(*) begin
-    info_now = ctl_info;
-    info_now[`TRO_CTL_CREDIT_REQ] = credit_count[`TRO_VC_REQUEST*CREDIT_W+:CREDIT_W];
-    info_now[`TRO_CTL_CREDIT_RSP] = credit_count[`TRO_VC_RESPONSE*CREDIT_W+:CREDIT_W];
-    info_now[`TRO_CTL_NEXT_PSN] = control_psn;
-    info_now[`TRO_CTL_BUNDLE] = cfg_bundle;
-    info_now[`TRO_CTL_POSITION] = cfg_position;
-    info_now[`TRO_CTL_EPOCH] = tx_epoch;
-  end
-
-  wire [CTL_W-1:0] control_now = {info_now, records};
-
-  // Trailer word with this path's PSN_LOW
-  reg  [ LS_W-1:0] link_state_now;
-  always @(*) begin
-    link_state_now = ls_word;
-    link_state_now[`TRO_LS_PSN_LOW] = psn_low;
-  end
-
   // Frame in progress
-
-  wire [HDR_W-1:0] frame_header;
-  wire [LS_W-1:0] frame_link_state;
-  wire [CTL_W-1:0] frame_control;
-  reg [CRC_W-1:0] crc_term_reg;
-  reg [LAST_TAIL_W-1:0] frame_crc_reg;
-
-  // Header, control content and link-state word in the CRC. The payload of a
-  // data flit adds its own term, advanced over the trailer word.
-  wire [COVER_W-1:0] fixed_part = {
-    frame_link_state, {(PAYLOAD_W - CTL_W) {1'b0}}, frame_control, frame_header
-  };
-  wire [CRC_W-1:0] fixed_term;
-
-  tro_crc32_data #(
-      .DATA_W(COVER_W)
-  ) u_fixed_term (
-      .data    (fixed_part),
-      .crc_term(fixed_term)
-  );
-
-  always @(posedge clk) begin
-    crc_term_reg <= fixed_term;
-  end
-
-  wire [CRC_W-1:0] frame_payload_crc = frame_data_reg ? buf_crc[frame_buf_reg*32+:32] : 32'd0;
-  wire [CRC_W-1:0] payload_advanced;
-
-  tro_crc32_state #(
-      .DATA_W(LS_W)
-  ) u_trailer_advance (
-      .crc_in  (frame_payload_crc),
-      .crc_term(payload_advanced)
-  );
-
-  wire [CRC_W-1:0] crc_now = ~(INIT_ADVANCED ^ crc_term_reg ^ payload_advanced);
 
   wire [IDX_W-1:0] frame_words_in = buf_words_in[frame_buf_reg*IDX_W+:IDX_W];
   wire frame_arriving = st_write && (st_owner_reg == frame_buf_reg);
@@ -801,9 +492,6 @@ module tro_link_tx (
       frame_beat_reg <= {IDX_W{1'b0}};
       frame_data_reg <= 1'b0;
       frame_buf_reg <= {BUF_W{1'b0}};
-      rr_last_reg <= {POSITION_W{1'b0}};
-      chunk_reg <= {(POSITIONS * CHUNK_W) {1'b0}};
-      credit_vc_reg <= 1'b0;
       stat_flit_reg <= 1'b0;
     end else begin
       stat_flit_reg <= start_data;
@@ -839,11 +527,6 @@ module tro_link_tx (
         if (start_data) begin
           send_ptr_reg <= send_ptr_next;
         end
-        if (|ack_candidates) begin
-          rr_last_reg <= ack_position;
-        end
-        chunk_reg[ack_position*CHUNK_W+:CHUNK_W] <= ack_chunk + 1'b1;
-        credit_vc_reg <= !credit_vc_reg;
       end else if (next_beat_load) begin
         out_beat_reg   <= frame_beat_reg;
         frame_beat_reg <= frame_beat_reg + 1'b1;
@@ -854,300 +537,57 @@ module tro_link_tx (
     end
   end
 
-  always @(posedge clk) begin
-    if (next_beat_load && (frame_beat_reg == CRC_BEAT)) begin
-      frame_crc_reg <= crc_now[CRC_W-1-:LAST_TAIL_W];
-    end
-  end
+  // Frame content and output beat
 
-  // Frame state once the encoder takes the output beat, without and with a
-  // store word this cycle. Each group of frame bits keeps its own copies of
-  // the state, so that the frame ready and the store valid select last.
-  wire st_live = st_active_reg && !st_orphan_reg;
-  wire head_static_ready = head_occupied &&
-      (head_new ? (head_words_in != {IDX_W{1'b0}}) : (head_words_in == ALL_WORDS));
-  wire head_cut_ready = head_occupied && head_new && st_live && (st_owner_reg == send_ptr_reg) &&
-      (st_word_reg == {IDX_W{1'b0}});
-  wire [1:0] head_ready_by = {head_static_ready || head_cut_ready, head_static_ready};
+  wire crc_load = next_beat_load && (frame_beat_reg == CRC_BEAT);
 
-  wire beat_static_ready = !frame_data_reg || (frame_beat_reg == LAST_BEAT) ||
-      ((frame_beat_reg == CRC_BEAT) ? (frame_words_in == ALL_WORDS) :
-      (frame_words_in > frame_beat_reg));
-  wire beat_cut_ready = frame_data_reg && (frame_beat_reg != LAST_BEAT) &&
-      (frame_beat_reg != CRC_BEAT) && st_live && (st_owner_reg == frame_buf_reg) &&
-      (st_word_reg == frame_beat_reg);
-  wire [1:0] beat_ready_by = {beat_static_ready || beat_cut_ready, beat_static_ready};
-
-  wire [1:0] out_valid_advance;
-  wire [1:0] frame_active_advance;
-  wire [1:0] frame_data_advance;
-  wire [2*IDX_W-1:0] frame_beat_advance;
-  wire [2*BUF_W-1:0] send_ptr_advance;
-  wire [BUF_W-1:0] frame_buf_advance = frame_active_reg ? frame_buf_reg : send_ptr_reg;
-
-  genvar arrive;
-  generate
-    for (arrive = 0; arrive < 2; arrive = arrive + 1) begin : g_advance
-      wire load = frame_active_reg && beat_ready_by[arrive];
-
-      assign out_valid_advance[arrive] = !frame_active_reg || load;
-      assign frame_active_advance[arrive] = !(load && (frame_beat_reg == LAST_BEAT));
-      assign frame_data_advance[arrive] = frame_active_reg ? frame_data_reg : head_ready_by[arrive];
-      assign frame_beat_advance[arrive*IDX_W+:IDX_W] = !frame_active_reg ?
-          {{(IDX_W - 1) {1'b0}}, 1'b1} : (load ? frame_beat_reg + 1'b1 : frame_beat_reg);
-      assign send_ptr_advance[arrive*BUF_W+:BUF_W] =
-          (!frame_active_reg && head_ready_by[arrive]) ? send_ptr_next : send_ptr_reg;
-    end
-  endgenerate
-
-  // Frame bodies: each buffer's data frame, the control frame, and store
-  // words in the place of every payload word
-  localparam FRAME_W = BEAT_W * `TRO_FRAME_BEATS;
-
-  wire [BUFFERS*FRAME_W-1:0] buffer_bodies;
-  wire [FRAME_W-1:0] control_body = {
-    {(BEAT_W - LAST_TAIL_W) {1'b0}},
-    frame_crc_reg,
-    crc_now[CRC_W-LAST_TAIL_W-1:0],
-    frame_link_state,
-    {(PAYLOAD_W - CTL_W) {1'b0}},
-    frame_control,
-    frame_header
-  };
-  wire [FRAME_W-1:0] store_body = {
-    {(FRAME_W - PAYLOAD_W - HDR_W) {1'b0}}, {WORDS{m_rd_data}}, {HDR_W{1'b0}}
-  };
-  wire [BEAT_W-1:0] first_control = {control_now[FIRST_LOW_W-1:0], header_control};
-
-  generate
-    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_body
-      assign buffer_bodies[buffer*FRAME_W+:FRAME_W] = {
-        {(BEAT_W - LAST_TAIL_W) {1'b0}},
-        frame_crc_reg,
-        crc_now[CRC_W-LAST_TAIL_W-1:0],
-        frame_link_state,
-        buf_payload[buffer*PAYLOAD_W+:PAYLOAD_W],
-        frame_header
-      };
-    end
-  endgenerate
-
-  // Bits of each beat slice of a group that fall into each payload word
-  function [`TRO_FRAME_BEATS*WORDS*OUT_GROUP_W-1:0] word_masks;
-    input integer lsb;
-    integer beat;
-    integer word;
-    integer bit_index;
-    integer place;
-    begin
-      word_masks = {(`TRO_FRAME_BEATS * WORDS * OUT_GROUP_W) {1'b0}};
-      for (beat = 0; beat < `TRO_FRAME_BEATS; beat = beat + 1) begin
-        for (word = 0; word < WORDS; word = word + 1) begin
-          for (bit_index = 0; bit_index < OUT_GROUP_W; bit_index = bit_index + 1) begin
-            place = beat * BEAT_W + lsb + bit_index;
-            if ((place >= HDR_W + word * WORD_W) && (place < HDR_W + (word + 1) * WORD_W)) begin
-              word_masks[(beat*WORDS+word)*OUT_GROUP_W+bit_index] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-  endfunction
-
-  // Copies of the frame state, one set per group of frame bits
-  (* keep *) reg [FRAME_COPIES-1:0] out_valid_copy_reg;
-  (* keep *) reg [FRAME_COPIES-1:0] frame_active_copy_reg;
-  (* keep *) reg [OUT_GROUPS-1:0] frame_data_copy_reg;
-  (* keep *) reg [OUT_GROUPS*BUF_W-1:0] frame_buf_copy_reg;
-  (* keep *) reg [OUT_GROUPS*IDX_W-1:0] frame_beat_copy_reg;
-  (* keep *) reg [OUT_GROUPS*BUF_W-1:0] send_ptr_copy_reg;
-
-  (* keep *) wire [FRAME_COPIES-1:0] group_free = ~out_valid_copy_reg | {FRAME_COPIES{m_frame_ready}};
-  (* keep *) wire [FRAME_COPIES-1:0] group_arriving = {FRAME_COPIES{m_rd_valid}} &
-      st_active_copy_reg[ST_ACTIVE_COPIES-1:WRITE_COPIES];
-
-  integer frame_copy;
-  always @(posedge clk) begin
-    for (frame_copy = 0; frame_copy < FRAME_COPIES; frame_copy = frame_copy + 1) begin
-      if (!run) begin
-        out_valid_copy_reg[frame_copy] <= 1'b0;
-        frame_active_copy_reg[frame_copy] <= 1'b0;
-      end else if (group_free[frame_copy]) begin
-        out_valid_copy_reg[frame_copy] <= out_valid_advance[group_arriving[frame_copy]];
-        frame_active_copy_reg[frame_copy] <= frame_active_advance[group_arriving[frame_copy]];
-      end
-    end
-
-    for (frame_copy = 0; frame_copy < OUT_GROUPS; frame_copy = frame_copy + 1) begin
-      if (!run) begin
-        frame_data_copy_reg[frame_copy] <= 1'b0;
-        frame_buf_copy_reg[frame_copy*BUF_W+:BUF_W] <= {BUF_W{1'b0}};
-        frame_beat_copy_reg[frame_copy*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-        send_ptr_copy_reg[frame_copy*BUF_W+:BUF_W] <= {BUF_W{1'b0}};
-      end else if (group_free[frame_copy]) begin
-        frame_data_copy_reg[frame_copy] <= frame_data_advance[group_arriving[frame_copy]];
-        frame_buf_copy_reg[frame_copy*BUF_W+:BUF_W] <= frame_buf_advance;
-        frame_beat_copy_reg[frame_copy*IDX_W+:IDX_W] <=
-            frame_beat_advance[group_arriving[frame_copy]*IDX_W+:IDX_W];
-        send_ptr_copy_reg[frame_copy*BUF_W+:BUF_W] <=
-            send_ptr_advance[group_arriving[frame_copy]*BUF_W+:BUF_W];
-      end
-    end
-  end
-
-  // Frame content for a control flit and for a data flit
-  wire [CONTENT_W-1:0] content_control = {control_now, header_control, link_state_now};
-  wire [CONTENT_W-1:0] content_data = {{CTL_W{1'b0}}, header_data, link_state_now};
-  wire [CONTENT_W-1:0] content;
-
-  assign {frame_control, frame_header, frame_link_state} = content;
-
-  localparam SOURCES = BUFFERS + 1;
-  localparam CONTROL_SOURCE = BUFFERS;
-
-  genvar group;
-  genvar select_beat;
-  genvar select_source;
-  generate
-    for (group = 0; group < FRAME_COPIES; group = group + 1) begin : g_group
-      localparam ST_COPY = WRITE_COPIES + group;
-
-      wire free = group_free[group];
-      wire arriving = group_arriving[group];
-      wire start = !frame_active_copy_reg[group];
-      (* keep *)wire data_start_static = start && head_ready_by[0];
-      (* keep *)wire data_start_cut = start && head_ready_by[1];
-
-      if (group < OUT_GROUPS) begin : g_out
-        localparam LSB = group * OUT_GROUP_W;
-        localparam [`TRO_FRAME_BEATS*WORDS*OUT_GROUP_W-1:0] MASKS = word_masks(LSB);
-
-        wire group_data = frame_data_copy_reg[group];
-        wire [BUF_W-1:0] group_buf = frame_buf_copy_reg[group*BUF_W+:BUF_W];
-        wire [IDX_W-1:0] group_beat = frame_beat_copy_reg[group*IDX_W+:IDX_W];
-        wire [BUF_W-1:0] group_send = send_ptr_copy_reg[group*BUF_W+:BUF_W];
-
-        // Store read as this group sees it
-        wire st_group_live = st_active_copy_reg[ST_COPY] && !st_orphan_copy_reg[ST_COPY];
-        wire [BUF_W-1:0] st_group_owner = st_owner_copy_reg[ST_COPY*BUF_W+:BUF_W];
-        wire [IDX_W-1:0] st_group_word = st_word_copy_reg[ST_COPY*IDX_W+:IDX_W];
-
-        // First beat, from the store word when the head's first word cuts
-        // through
-        wire head_cut = st_group_live && (st_group_owner == group_send) &&
-            (st_group_word == {IDX_W{1'b0}});
-        reg [FIRST_LOW_W-1:0] head_low;
-        integer head;
-        always @(*) begin
-          head_low = {FIRST_LOW_W{1'b0}};
-          for (head = 0; head < BUFFERS; head = head + 1) begin
-            head_low = head_low | ({FIRST_LOW_W{group_send == head[BUF_W-1:0]}} &
-                buf_payload[head*PAYLOAD_W+:FIRST_LOW_W]);
-          end
-        end
-        // Each group reads only its own slice of the first beat
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [BEAT_W-1:0] first_buffered = {head_low, header_data};
-        wire [BEAT_W-1:0] first_store = {
-          head_cut ? m_rd_data[FIRST_LOW_W-1:0] : head_low, header_data
-        };
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [OUT_GROUP_W-1:0] first_from_buffer = first_buffered[LSB+:OUT_GROUP_W];
-        wire [OUT_GROUP_W-1:0] first_from_store = first_store[LSB+:OUT_GROUP_W];
-
-        // Next beat, with the payload word arriving this cycle passed on.
-        // Source and beat are decoded together into kept selects, so that
-        // each select drives only this group's bits.
-        (* keep *) wire [SOURCES*`TRO_FRAME_BEATS-1:0] beat_select;
-
-        for (
-            select_beat = 0; select_beat < `TRO_FRAME_BEATS; select_beat = select_beat + 1
-        ) begin : g_beat
-          for (
-              select_source = 0; select_source < SOURCES; select_source = select_source + 1
-          ) begin : g_source
-            if (select_source == CONTROL_SOURCE) begin : g_control
-              assign beat_select[select_source*`TRO_FRAME_BEATS+select_beat] = !group_data &&
-                  (group_beat == select_beat);
-            end else begin : g_data
-              assign beat_select[select_source*`TRO_FRAME_BEATS+select_beat] = group_data &&
-                  (group_buf == select_source) && (group_beat == select_beat);
-            end
-          end
-        end
-
-        wire frame_cut = group_data && st_group_live && (st_group_owner == group_buf);
-        reg [OUT_GROUP_W-1:0] beat_from_buffer;
-        reg [OUT_GROUP_W-1:0] beat_from_store;
-        reg [OUT_GROUP_W-1:0] store_words;
-        reg [OUT_GROUP_W-1:0] cut_mask;
-        integer beat;
-        integer source;
-        integer word;
-        always @(*) begin
-          beat_from_buffer = {OUT_GROUP_W{1'b0}};
-          store_words = {OUT_GROUP_W{1'b0}};
-          cut_mask = {OUT_GROUP_W{1'b0}};
-          for (beat = 0; beat < `TRO_FRAME_BEATS; beat = beat + 1) begin
-            beat_from_buffer = beat_from_buffer |
-                ({OUT_GROUP_W{beat_select[CONTROL_SOURCE*`TRO_FRAME_BEATS+beat]}} &
-                control_body[beat*BEAT_W+LSB+:OUT_GROUP_W]);
-            for (source = 0; source < BUFFERS; source = source + 1) begin
-              beat_from_buffer = beat_from_buffer |
-                  ({OUT_GROUP_W{beat_select[source*`TRO_FRAME_BEATS+beat]}} &
-                  buffer_bodies[source*FRAME_W+beat*BEAT_W+LSB+:OUT_GROUP_W]);
-            end
-            store_words = store_words | ({OUT_GROUP_W{group_beat == beat[IDX_W-1:0]}} &
-                store_body[beat*BEAT_W+LSB+:OUT_GROUP_W]);
-            for (word = 0; word < WORDS; word = word + 1) begin
-              cut_mask = cut_mask | ({OUT_GROUP_W{frame_cut && (group_beat == beat[IDX_W-1:0]) &&
-                  (st_group_word == word[IDX_W-1:0])}} &
-                  MASKS[(beat*WORDS+word)*OUT_GROUP_W+:OUT_GROUP_W]);
-            end
-          end
-          beat_from_store = (beat_from_buffer & ~cut_mask) | (store_words & cut_mask);
-        end
-
-        // Output beat. The advances are kept nets, so that the frame ready
-        // and the store word valid select between them last.
-        (* keep *) wire load_static = !start && beat_ready_by[0];
-        (* keep *) wire load_cut = !start && beat_ready_by[1];
-        reg [OUT_GROUP_W-1:0] data_reg;
-        (* keep *) wire [OUT_GROUP_W-1:0] advance_static = !run ? data_reg : start ?
-            (data_start_static ? first_from_buffer : first_control[LSB+:OUT_GROUP_W]) :
-            (load_static ? beat_from_buffer : data_reg);
-        (* keep *) wire [OUT_GROUP_W-1:0] advance_cut = !run ? data_reg : start ?
-            (data_start_cut ? first_from_store : first_control[LSB+:OUT_GROUP_W]) :
-            (load_cut ? beat_from_store : data_reg);
-
-        always @(posedge clk) begin
-          if (free) begin
-            data_reg <= arriving ? advance_cut : advance_static;
-          end
-        end
-
-        assign out_data[LSB+:OUT_GROUP_W] = data_reg;
-      end else begin : g_content
-        // Header, control content and link-state word of the frame
-        localparam LSB = (group - OUT_GROUPS) * CONTENT_GROUP_W;
-
-        (* keep *) wire load = free && run && start;
-        reg [CONTENT_GROUP_W-1:0] data_reg;
-        wire [CONTENT_GROUP_W-1:0] content_static = data_start_static ?
-            content_data[LSB+:CONTENT_GROUP_W] : content_control[LSB+:CONTENT_GROUP_W];
-        wire [CONTENT_GROUP_W-1:0] content_cut = data_start_cut ?
-            content_data[LSB+:CONTENT_GROUP_W] : content_control[LSB+:CONTENT_GROUP_W];
-
-        always @(posedge clk) begin
-          if (load) begin
-            data_reg <= arriving ? content_cut : content_static;
-          end
-        end
-
-        assign content[LSB+:CONTENT_GROUP_W] = data_reg;
-      end
-    end
-  endgenerate
+  tro_ltx_frame #(
+      .BUFFERS       (BUFFERS),
+      .BUF_W         (BUF_W),
+      .OUT_GROUPS    (OUT_GROUPS),
+      .CONTENT_GROUPS(CONTENT_GROUPS)
+  ) u_frame (
+      .clk             (clk),
+      .run             (run),
+      .cfg_bundle      (cfg_bundle),
+      .cfg_position    (cfg_position),
+      .tx_epoch        (tx_epoch),
+      .psn_low         (psn_low),
+      .windows         (windows),
+      .credit_count    (credit_count),
+      .ls_word         (ls_word),
+      .rx_health       (rx_health),
+      .ctl_info        (ctl_info),
+      .head_occupied   (head_occupied),
+      .head_new        (head_new),
+      .head_words_in   (head_words_in),
+      .head_psn        (head_psn),
+      .head_fields     (head_fields),
+      .control_psn     (control_psn),
+      .send_ptr        (send_ptr_reg),
+      .send_ptr_next   (send_ptr_next),
+      .frame_start     (frame_start),
+      .frame_active    (frame_active_reg),
+      .frame_data      (frame_data_reg),
+      .frame_beat      (frame_beat_reg),
+      .frame_buf       (frame_buf_reg),
+      .frame_words_in  (frame_words_in),
+      .crc_load        (crc_load),
+      .st_active       (st_active_reg),
+      .st_orphan       (st_orphan_reg),
+      .st_owner        (st_owner_reg),
+      .st_word         (st_word_reg),
+      .st_active_copies(st_active_copy_reg[ST_ACTIVE_COPIES-1:WRITE_COPIES]),
+      .st_orphan_copies(st_orphan_copy_reg[ST_COPIES-1:WRITE_COPIES]),
+      .st_word_copies  (st_word_copy_reg[ST_COPIES*IDX_W-1:WRITE_COPIES*IDX_W]),
+      .st_owner_copies (st_owner_copy_reg[ST_COPIES*BUF_W-1:WRITE_COPIES*BUF_W]),
+      .m_rd_valid      (m_rd_valid),
+      .m_rd_data       (m_rd_data),
+      .buf_payload     (buf_payload),
+      .buf_crc         (buf_crc),
+      .m_frame_ready   (m_frame_ready),
+      .out_data        (out_data)
+  );
 
   assign m_frame_valid = run && out_valid_reg;
   assign m_frame_beat  = out_beat_reg;
