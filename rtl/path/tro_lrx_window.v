@@ -38,6 +38,9 @@ module tro_lrx_window (
   localparam RUN_W = 7;
   localparam CHANGED_CYCLES = 16;
   localparam CHANGED_W = 5;
+  localparam SELECT_W = 16;
+  localparam MARK_GROUPS = PSN_SPACE / SELECT_W;
+  localparam MAP_GROUPS = WINDOW / SELECT_W;
   localparam [`TRO_PSN_W-1:0] HALF_SPACE = PSN_SPACE / 2;
   localparam [`TRO_PSN_W-1:0] NEXT_REACH = WINDOW;
 
@@ -51,6 +54,17 @@ module tro_lrx_window (
   reg [`TRO_PSN_W-1:0] base_reg;
   reg [WINDOW-1:0] map_reg;
   reg [1:0] round_reg;
+  reg [1:0] round_next;
+
+  // Round decodes, formed a cycle ahead of round_reg. Each selects wide
+  // words, so a decode is copied once per 16 bits it selects to keep every
+  // copy near 32 loads. The last idle copy serves the narrow registers and
+  // the last move copy the base.
+  (* keep *) reg [MARK_GROUPS:0] idle_reg;
+  (* keep *) reg [MARK_GROUPS-1:0] busy_reg;
+  (* keep *) reg [MAP_GROUPS-1:0] place_reg;
+  reg search_reg;
+  (* keep *) reg [MAP_GROUPS:0] move_reg;
 
   // Accumulator
   reg [PSN_SPACE-1:0] acc_marks_reg;
@@ -59,14 +73,18 @@ module tro_lrx_window (
 
   wire [`TRO_PSN_W-1:0] acc_low_step = low_psn - acc_low_reg;
   wire low_newer_acc = (acc_low_step != 0) && (acc_low_step < HALF_SPACE);
-  wire round_start = (round_reg == ROUND_IDLE) && (acc_low_valid_reg || (|acc_marks_reg));
+  wire acc_pending = acc_low_valid_reg || (|acc_marks_reg);
+  wire [MARK_GROUPS:0] round_starts = idle_reg & {(MARK_GROUPS + 1) {acc_pending}};
+  wire round_start = round_starts[MARK_GROUPS];
 
   reg [PSN_SPACE-1:0] mark_bits;
+  reg [PSN_SPACE-1:0] start_bits;
   integer m;
   always @* begin
     for (m = 0; m < PSN_SPACE; m = m + 1) begin
       mark_bits[m] = (mark_hard_valid && (mark_hard_psn == m[`TRO_PSN_W-1:0])) ||
           (mark_soft_valid && (mark_soft_psn == m[`TRO_PSN_W-1:0]));
+      start_bits[m] = round_starts[m/SELECT_W];
     end
   end
 
@@ -75,7 +93,7 @@ module tro_lrx_window (
       acc_marks_reg <= {PSN_SPACE{1'b0}};
       acc_low_valid_reg <= 1'b0;
     end else begin
-      acc_marks_reg <= (round_start ? {PSN_SPACE{1'b0}} : acc_marks_reg) | mark_bits;
+      acc_marks_reg <= (acc_marks_reg & ~start_bits) | mark_bits;
       if (low_valid && (round_start || !acc_low_valid_reg || low_newer_acc)) begin
         acc_low_valid_reg <= 1'b1;
       end else if (round_start) begin
@@ -102,7 +120,15 @@ module tro_lrx_window (
     if (round_start) begin
       start_reg <= low_jumps ? acc_low_reg : base_reg;
       jump_reg  <= low_jumps ? low_step : {`TRO_PSN_W{1'b0}};
-      marks_reg <= acc_marks_reg;
+    end
+  end
+
+  integer k;
+  always @(posedge clk) begin
+    for (k = 0; k < PSN_SPACE; k = k + 1) begin
+      if (start_bits[k]) begin
+        marks_reg[k] <= acc_marks_reg[k];
+      end
     end
   end
 
@@ -125,9 +151,14 @@ module tro_lrx_window (
   wire [WINDOW-1:0] map_moved = map_reg >> jump_reg;
   reg [WINDOW-1:0] placed_reg;
 
+  wire [WINDOW-1:0] placed_next = map_moved | marks_placed;
+
+  integer p;
   always @(posedge clk) begin
-    if (round_reg == ROUND_PLACE) begin
-      placed_reg <= map_moved | marks_placed;
+    for (p = 0; p < WINDOW; p = p + 1) begin
+      if (place_reg[p/SELECT_W]) begin
+        placed_reg[p] <= placed_next[p];
+      end
     end
   end
 
@@ -158,28 +189,59 @@ module tro_lrx_window (
   reg [RUN_W-1:0] run_reg;
 
   always @(posedge clk) begin
-    if (round_reg == ROUND_SEARCH) begin
+    if (search_reg) begin
       run_reg <= run;
     end
   end
 
   // Round step 4: base moved past the run
+  wire [WINDOW-1:0] map_next = placed_reg >> run_reg;
+
+  integer w;
   always @(posedge clk) begin
     if (!rst_n || hold_empty) begin
-      round_reg <= ROUND_IDLE;
-      base_reg  <= {`TRO_PSN_W{1'b0}};
-      map_reg   <= {WINDOW{1'b0}};
+      base_reg <= {`TRO_PSN_W{1'b0}};
+      map_reg  <= {WINDOW{1'b0}};
     end else begin
-      case (round_reg)
-        ROUND_IDLE:   round_reg <= round_start ? ROUND_PLACE : ROUND_IDLE;
-        ROUND_PLACE:  round_reg <= ROUND_SEARCH;
-        ROUND_SEARCH: round_reg <= ROUND_MOVE;
-        default: begin
-          round_reg <= ROUND_IDLE;
-          base_reg  <= start_reg + run_reg;
-          map_reg   <= placed_reg >> run_reg;
+      if (move_reg[MAP_GROUPS]) begin
+        base_reg <= start_reg + run_reg;
+      end
+      for (w = 0; w < WINDOW; w = w + 1) begin
+        if (move_reg[w/SELECT_W]) begin
+          map_reg[w] <= map_next[w];
         end
-      endcase
+      end
+    end
+  end
+
+  // Round state
+  always @* begin
+    case (round_reg)
+      ROUND_IDLE:   round_next = acc_pending ? ROUND_PLACE : ROUND_IDLE;
+      ROUND_PLACE:  round_next = ROUND_SEARCH;
+      ROUND_SEARCH: round_next = ROUND_MOVE;
+      default:      round_next = ROUND_IDLE;
+    endcase
+    if (hold_empty) begin
+      round_next = ROUND_IDLE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      round_reg  <= ROUND_IDLE;
+      idle_reg   <= {(MARK_GROUPS + 1) {1'b1}};
+      busy_reg   <= {MARK_GROUPS{1'b0}};
+      place_reg  <= {MAP_GROUPS{1'b0}};
+      search_reg <= 1'b0;
+      move_reg   <= {(MAP_GROUPS + 1) {1'b0}};
+    end else begin
+      round_reg  <= round_next;
+      idle_reg   <= {(MARK_GROUPS + 1) {round_next == ROUND_IDLE}};
+      busy_reg   <= {MARK_GROUPS{round_next != ROUND_IDLE}};
+      place_reg  <= {MAP_GROUPS{round_next == ROUND_PLACE}};
+      search_reg <= (round_next == ROUND_SEARCH);
+      move_reg   <= {(MAP_GROUPS + 1) {round_next == ROUND_MOVE}};
     end
   end
 
@@ -212,9 +274,15 @@ module tro_lrx_window (
   // block's pending state, would have the PSN NAKed just before it lands.
   // A mark in its own cycle is covered by held_marks for a hard flit and by
   // pending for a soft one, which keeps the store outcome off this path.
-  wire round_busy = (round_reg != ROUND_IDLE);
-  wire [PSN_SPACE-1:0] marks_on_way = held_marks | acc_marks_reg |
-      (marks_reg & {PSN_SPACE{round_busy}});
+  reg [PSN_SPACE-1:0] busy_bits;
+  integer u;
+  always @* begin
+    for (u = 0; u < PSN_SPACE; u = u + 1) begin
+      busy_bits[u] = busy_reg[u/SELECT_W];
+    end
+  end
+
+  wire [PSN_SPACE-1:0] marks_on_way = held_marks | acc_marks_reg | (marks_reg & busy_bits);
   wire base_on_way = marks_on_way[base_reg];
 
   // Window output
