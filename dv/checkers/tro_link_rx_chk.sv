@@ -1,9 +1,13 @@
 `include "tro_defs.vh"
 
 // Checker for tro_link_rx: decoder stream, store write and commit handshakes,
-// piggybacked field pulses, pending blocks and the window record.
+// piggybacked field pulses, pending blocks, the window record and the copies
+// of the window's round decodes.
 // Properties take rst_n as sampled because the reset is synchronous.
-module tro_link_rx_chk (
+module tro_link_rx_chk #(
+    parameter int RoundMarkGroups = (1 << `TRO_PSN_W) / 16,
+    parameter int RoundMapGroups  = `TRO_PSN_WINDOW / 16
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   restart,
@@ -38,7 +42,15 @@ module tro_link_rx_chk (
     input logic                                   stat_beyond,
     input logic [                            2:0] pending_count,
     input logic                                   alloc_free,
-    input logic                                   soft_mark
+    input logic                                   soft_mark,
+
+    // Window round and its decodes
+    input logic [                            1:0] round,
+    input logic [              RoundMarkGroups:0] round_idle,
+    input logic [            RoundMarkGroups-1:0] round_busy,
+    input logic [             RoundMapGroups-1:0] round_place,
+    input logic                                   round_search,
+    input logic [               RoundMapGroups:0] round_move
 );
 
   localparam int Words = `TRO_STORE_BEATS;
@@ -248,6 +260,46 @@ module tro_link_rx_chk (
   c_nak :
   cover property (@(posedge clk) rst_n && stat_nak_sent);
 
+  // Window round decodes. Every copy must equal the decode of the round in
+  // every cycle once reset has been seen.
+  localparam logic [1:0] RoundIdle = 2'd0;
+  localparam logic [1:0] RoundPlace = 2'd1;
+  localparam logic [1:0] RoundSearch = 2'd2;
+  localparam logic [1:0] RoundMove = 2'd3;
+
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_round_idle_copies :
+  assert property (@(posedge clk) reset_seen |->
+      round_idle == {(RoundMarkGroups + 1){round == RoundIdle}})
+  else $error("tro_link_rx: window idle copy differs from the round");
+
+  a_round_busy_copies :
+  assert property (@(posedge clk) reset_seen |->
+      round_busy == {RoundMarkGroups{round != RoundIdle}})
+  else $error("tro_link_rx: window busy copy differs from the round");
+
+  a_round_place_copies :
+  assert property (@(posedge clk) reset_seen |->
+      round_place == {RoundMapGroups{round == RoundPlace}})
+  else $error("tro_link_rx: window place copy differs from the round");
+
+  a_round_search :
+  assert property (@(posedge clk) reset_seen |-> round_search == (round == RoundSearch))
+  else $error("tro_link_rx: window search decode differs from the round");
+
+  a_round_move_copies :
+  assert property (@(posedge clk) reset_seen |->
+      round_move == {(RoundMapGroups + 1){round == RoundMove}})
+  else $error("tro_link_rx: window move copy differs from the round");
+
+  c_round_move :
+  cover property (@(posedge clk) rst_n && round == RoundMove);
+
 endmodule
 
 bind tro_link_rx tro_link_rx_chk u_tro_link_rx_chk (
@@ -285,5 +337,11 @@ bind tro_link_rx tro_link_rx_chk u_tro_link_rx_chk (
     .stat_beyond       (stat_beyond),
     .pending_count     (pending_count),
     .alloc_free        (alloc_free),
-    .soft_mark         (soft_mark)
+    .soft_mark         (soft_mark),
+    .round             (u_window.round_reg),
+    .round_idle        (u_window.idle_reg),
+    .round_busy        (u_window.busy_reg),
+    .round_place       (u_window.place_reg),
+    .round_search      (u_window.search_reg),
+    .round_move        (u_window.move_reg)
 );
