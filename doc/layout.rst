@@ -380,13 +380,14 @@ parameter, or by its own submodules.
      - the common cell
    * - Link transmit
      - ``tro_ltx_buffer``
-     - 9,546
-     - whole, three in the parent
+     - 9,780
+     - whole, three in the payload part (``tro_ltx_payload``)
    * -
      - ``crc32_data_word``, ``crc32_data_fixed`` (``tro_crc32_data``)
      - 2,890 and 27,218
-     - ``DATA_W=512`` (two in the parent) and ``DATA_W=3168``, the latter
-       with the port delays of its registers
+     - ``DATA_W=512`` (two in the payload part) and ``DATA_W=3168`` (in
+       the frame part, ``tro_ltx_frame``), the latter with the port delays
+       of its registers
    * -
      - ``crc32_state_trailer`` (``tro_crc32_state``)
      - 168
@@ -464,11 +465,11 @@ given in the README (Timing at 533 MHz).
      - 235
    * - ``tro_hard_decoder``
      - Hard decoder
-     - 102,818
+     - 104,567
      - 16
-     - 38,804
-     - 24
-     - 156
+     - 39,114
+     - 145
+     - 290.7
    * - ``tro_pc_encoder``
      - Product-code encoder
      - 10,497
@@ -478,18 +479,18 @@ given in the README (Timing at 533 MHz).
      - 411
    * - ``tro_link_rx``
      - Link receive
-     - 40,565
+     - 40,651
      - 0
-     - 6,010
-     - 29
-     - 90
+     - 6,043
+     - 6
+     - 71.7
    * - ``tro_link_tx``
      - Link transmit
-     - 61,911
+     - 67,795
      - 0
-     - 8,936
-     - 3
-     - 141.0
+     - 9,961
+     - 26
+     - 78.3
    * - ``tro_replay_buffer``
      - Replay buffer
      - 33,986
@@ -520,11 +521,11 @@ given in the README (Timing at 533 MHz).
      - 183
    * - ``tro_flit_store``
      - Flit store
-     - 219,906
+     - 222,048
      - 24
-     - 96,341
-     - 4
-     - 100.6
+     - 96,896
+     - 29
+     - 11.1
    * - ``tro_switch_sched``
      - Switch scheduler
      - 79,029
@@ -534,25 +535,25 @@ given in the README (Timing at 533 MHz).
      - 147.4
    * - ``tro_multipath_sched``
      - Multipath scheduler
-     - 7,976
+     - 8,426
      - 0
-     - 1,023
-     - 21
-     - 70.4
+     - 1,083
+     - 17
+     - 59.8
    * - ``tro_path_manager``
      - Path manager
-     - 27,266
+     - 28,820
      - 0
-     - 3,296
-     - 18
-     - 19.9
+     - 3,516
+     - 2
+     - 23.6
    * - ``tro_csr``
      - Register block
-     - 41,349
+     - 39,573
      - 0
-     - 5,015
-     - 100
-     - 181
+     - 5,019
+     - 92
+     - 201.0
 
 The whole block's macros are the deskew buffers (eight 128x64 register files
 for each of four lanes of eight paths, 256), the soft holds (sixteen 64x256
@@ -757,41 +758,41 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_csr``
      - PATHS=2 BUNDLES=1
-     - 10,913, 12,245 (293)
+     - 11,100, 12,409 (327)
      - 0
-     - 1,539, 44%
-     - 371.3, 626.2
-     - 40.1, 10.8
+     - 1,561, 43%
+     - 367.6, 543.4
+     - 31.3, 14.6
      - 0
      - equivalent
      - pass
    * - ``tro_hd_row_stage``
      - whole
-     - 15,403, 18,889 (1,010)
+     - 15,417, 18,816 (992)
      - 0
-     - 2,284, 46%
-     - 468.5, 882.1
-     - 36.9, 12.1
+     - 2,279, 46%
+     - 473.6, 881.6
+     - 44.2, 10.1
      - 0
      - equivalent
      - pass
    * - ``tro_hd_engine``
      - whole
-     - 26,158, 31,304 (1,115)
+     - 26,510, 30,913 (678)
      - 0
-     - 3,825, 45%
-     - 320.4, 797.8
-     - 26.6, 9.1
+     - 3,833, 44%
+     - 443.4, 610.6
+     - 31.4, 12.8
      - 0
      - equivalent
      - pass
    * - ``hd_frame_out_2``
      - SLOTS=2
-     - 32,264, 36,962 (857)
+     - 33,917, 38,065 (936)
      - 0
-     - 5,214, 44%
-     - 724.6, 995.8
-     - 28.6, 12.4
+     - 5,379, 44%
+     - 851.0, 1058.9
+     - 26.3, 15.6
      - 0
      - equivalent
      - pass
@@ -807,21 +808,21 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_hard_decoder``
      - whole
-     - 102,818, 157,147 (35,070)
+     - 104,567, 157,435 (33,980)
      - 16
-     - 43,904, 18%
-     - 278.6, 475.4
-     - 67.1, 26.4
+     - 44,173, 18%
+     - 192.9, 465.9
+     - 94.5, 23.9
      - 0
      - equivalent
      - pass
    * - ``tro_lrx_window``
      - whole
-     - 3,483, 3,905 (71)
+     - 3,661, 4,074 (73)
      - 0
-     - 488, 44%
-     - 587.0, 649.0
-     - 40.2, 11.0
+     - 517, 43%
+     - 549.2, 631.1
+     - 38.4, 11.1
      - 0
      - equivalent
      - pass
@@ -837,21 +838,21 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_link_rx``
      - whole
-     - 40,534, 47,441 (1,683)
+     - 40,651, 48,149 (2,218)
      - 0
-     - 6,581, 44%
-     - 345.7, 554.3
-     - 45.7, 9.4
+     - 6,667, 44%
+     - 305.9, 536.4
+     - 40.3, 9.9
      - 0
      - equivalent, x of the RTL as any value
      - pass
    * - ``tro_ltx_buffer``
      - whole
-     - 9,546, 16,630 (3,053)
+     - 9,780, 17,713 (3,083)
      - 0
-     - 1,998, 35%
-     - 898.3, 1083.9
-     - 42.3, 8.1
+     - 2,224, 35%
+     - 814.9, 1039.8
+     - 39.1, 8.5
      - 0
      - equivalent
      - pass
@@ -887,11 +888,11 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_link_tx``
      - whole
-     - 61,911, 75,378 (1,823)
+     - 67,795, 84,358 (1,668)
      - 0
-     - 9,992, 45%
-     - 187.0, 444.0
-     - 31.2, 11.5
+     - 11,257, 45%
+     - 118.7, 405.1
+     - 29.3, 15.8
      - 0
      - equivalent, x of the RTL as any value
      - pass
@@ -967,21 +968,21 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_multipath_sched``
      - whole
-     - 7,976, 9,147 (145)
+     - 8,426, 9,522 (174)
      - 0
-     - 1,118, 44%
-     - 91.2, 402.8
-     - 11.1, 11.7
+     - 1,176, 44%
+     - 72.7, 402.2
+     - 9.4, 10.2
      - 0
      - equivalent
      - pass
    * - ``tro_path_manager``
      - whole
-     - 27,266, 30,799 (718)
+     - 28,820, 32,310 (807)
      - 0
-     - 3,472, 8%
-     - 195.4, 442.5
-     - 36.8, 11.1
+     - 3,696, 8%
+     - 211.9, 522.4
+     - 55.3, 12.3
      - 0
      - equivalent
      - pass
@@ -1007,11 +1008,11 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_flit_store``
      - PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32
-     - 23,463, 40,595 (2,558)
+     - 24,275, 40,834 (3,214)
      - 24
-     - 42,095, 41%
-     - 354.2, 546.7
-     - 53.9, 13.6
+     - 42,179, 41%
+     - 314.6, 522.7
+     - 48.7, 12.0
      - 0
      - equivalent
      - pass
@@ -1128,8 +1129,8 @@ equivalent.
        any value, as in layout
      - equivalent
    * - ``tro_flit_store``
-     - 219,906
-     - 75 s of proof
+     - 222,048
+     - 63 s of proof
      - equivalent
    * - ``tro_soft_decoder``
      - 375,541
@@ -1140,7 +1141,7 @@ equivalent.
      -
      - equivalent
    * - ``tro_top``
-     - 3,367,898
+     - 3,392,185
      - see below
      - not run
 
@@ -1165,12 +1166,11 @@ the committed RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 18 40 9 10 9
+   :widths: 14 20 44 10 12
 
    * - Bench, seed
      - Netlists
      - Result
-     - Build
      - Simulation
      - Memory
    * - ``hard_decoder`` 1
@@ -1178,52 +1178,45 @@ the committed RTL.
      - pass: 38,988 bench checks, 18,454 cycles after reset with no unknown
        control output, 3,096 adapter beats and 17,086 decoder transfers with
        known fields
-     - about 1 s
-     - 11 s in all
-     - 363 MB
+     - 5 s
+     - 339 MB
    * - ``hard_decoder`` 2
      - receive adapter, hard decoder
      - pass: 38,876 bench checks, 18,547 cycles after reset with no unknown
        control output, 3,096 adapter beats and 16,999 decoder transfers with
        known fields
-     -
-     - 16 s
-     - 326 MB
+     - 5 s
+     - 322 MB
    * - ``hard_decoder`` 3
      - receive adapter, hard decoder
      - pass: 38,533 bench checks, 18,368 cycles, 3,096 adapter beats and
        16,864 decoder transfers with known fields
-     -
-     - 30 s
-     - 326 MB
+     - 4 s
+     - 324 MB
    * - ``datapath_loop`` 1
      - encoder, receive adapter, hard decoder
      - pass: 395,145 bench checks, 89,350 cycles after reset with no unknown
        control output, 85,948 encoder, 46,146 adapter and 56,840 decoder
        transfers with known fields
-     - about 2 s
-     - 32 s in all
-     - 494 MB
+     - 17 s
+     - 464 MB
    * - ``datapath_loop`` 2
      - encoder, receive adapter, hard decoder
      - pass: 395,472 bench checks, 89,426 cycles, 86,073 encoder, 46,160
        adapter and 56,889 decoder transfers with known fields
-     -
-     - 47 s
-     - 454 MB
+     - 17 s
+     - 445 MB
    * - ``datapath_loop`` 3
      - encoder, receive adapter, hard decoder
      - pass: 394,794 bench checks, 89,280 cycles, 85,882 encoder, 46,134
        adapter and 57,059 decoder transfers with known fields
-     -
-     - 57 s
-     - 473 MB
+     - 17 s
+     - 480 MB
    * - ``top_link`` 1
-     - whole block, 3,367,898 cells and 432 macros
+     - whole block, 3,392,185 cells and 432 macros
      - pass: 1,048 bench checks, every link up and the traffic delivered and
        checked by the scoreboard, 6,275 cycles after reset with no unknown
        control output, 11,717 transfers (``m_tx_valid`` beats and APB reads)
        with known fields
-     -
-     - 103 s
-     - 5.6 GB
+     - 95 s
+     - 7.1 GB
