@@ -49,7 +49,7 @@ module tro_multipath_sched_chk #(
     input logic [PATHS-1:0]                  replay_room_reg,
     input logic [PATHS-1:0]                  round_room_reg,
     input logic [PATHS-1:0]                  round_score_reg,
-    input logic [`TRO_WEIGHT_W-1:0]          round_weight_reg[PATHS],
+    input logic [8:0]                        round_total_reg[PATHS],
     input logic [PATHS*PATHS-1:0]            score_beats,
     input logic                              offer_taken,
     input logic [BUNDLES*BUNDLES-1:0]        bus_ahead_reg,
@@ -329,7 +329,7 @@ module tro_multipath_sched_chk #(
   logic [PATHS-1:0] replay_room_q;
   logic [PATHS*`TRO_WEIGHT_W-1:0] weight_q;
   logic [PATHS-1:0] round_expected;
-  logic round_weight_ok;
+  logic round_total_ok;
   logic score_copies_ok;
 
   always @(posedge clk) begin
@@ -340,11 +340,15 @@ module tro_multipath_sched_chk #(
   assign round_expected = usable_held & room_q & ~taken_q;
 
   always_comb begin
-    round_weight_ok = 1'b1;
+    round_total_ok = 1'b1;
     score_copies_ok = 1'b1;
     for (int p = 0; p < PATHS; p++) begin
-      if (round_weight_reg[p] != (round_expected[p] ? weight_q[p*`TRO_WEIGHT_W+:`TRO_WEIGHT_W] : '0))
-        round_weight_ok = 1'b0;
+      int unsigned total;
+      total = 0;
+      for (int o = 0; o < PATHS; o++)
+        if (cfg_q[o*BundleW+:BundleW] == cfg_q[p*BundleW+:BundleW] && round_expected[o])
+          total += weight_q[o*`TRO_WEIGHT_W+:`TRO_WEIGHT_W];
+      if (round_total_reg[p] != total[8:0]) round_total_ok = 1'b0;
       if (score_order_reg[p] != score_reg[p]) score_copies_ok = 1'b0;
     end
   end
@@ -357,8 +361,8 @@ module tro_multipath_sched_chk #(
 
   a_round_ahead :
   assert property (@(posedge clk) rst_n |-> round_room_reg == round_expected
-      && round_score_reg == round_expected && round_weight_ok)
-  else $error("tro_multipath_sched: round %b %b, expected %b, or its weights differ", round_room_reg,
+      && round_score_reg == round_expected && round_total_ok)
+  else $error("tro_multipath_sched: round %b %b, expected %b, or its bundle totals differ", round_room_reg,
       round_score_reg, round_expected);
 
   a_score_copies :
@@ -520,7 +524,7 @@ bind tro_multipath_sched tro_multipath_sched_chk #(
     .replay_room_reg(replay_room_reg),
     .round_room_reg (round_room_reg),
     .round_score_reg(round_score_reg),
-    .round_weight_reg(round_weight_reg),
+    .round_total_reg(round_total_reg),
     .score_beats    (score_beats),
     .offer_taken    (offer_taken),
     .bus_ahead_reg  (bus_ahead_reg),

@@ -464,31 +464,53 @@ module tro_multipath_sched #(
   // ready, the replay wait and a change of the usable flags arrive late.
   //
   // The round's room is formed a cycle ahead, in two copies that split its
-  // readers between the pick and the score update, and the weights are
-  // kept masked by it for the round's total. This keeps heavy nets off the
-  // way from the handshake to the score adders. The copy carries keep, as
-  // synthesis would merge it.
+  // readers between the pick and the score update, and each bundle's total
+  // of the weights in the round is summed a cycle ahead for each of its
+  // paths. This keeps the handshake and an adder tree off the way to the
+  // score adders. The copy carries keep, as synthesis would merge it.
   reg [PATHS-1:0] usable_reg;
   reg [PATHS-1:0] round_room_reg;
   (* keep *)
   reg [PATHS-1:0] round_score_reg;
-  reg [WEIGHT_W-1:0] round_weight_reg[0:PATHS-1];
+
+  // Round totals
+  reg [WEIGHT_W-1:0] round_weight_next[0:PATHS-1];
+  reg [SUM_W-1:0] round_total_next[0:PATHS-1];
+  reg [SUM_W-1:0] round_total_reg[0:PATHS-1];
+
+  always @* begin : round_total
+    integer p;
+    integer other;
+
+    for (p = 0; p < PATHS; p = p + 1) begin
+      round_weight_next[p] = (path_usable[p] && room_new[p] && !taken[p]) ? weight[p]
+                                                                        : {WEIGHT_W{1'b0}};
+    end
+    for (p = 0; p < PATHS; p = p + 1) begin
+      round_total_next[p] = {SUM_W{1'b0}};
+      for (other = 0; other < PATHS; other = other + 1) begin
+        if (path_bundle[other] == path_bundle[p]) begin
+          round_total_next[p] = round_total_next[p]
+              + {{(SUM_W - WEIGHT_W) {1'b0}}, round_weight_next[other]};
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin : round_ahead
     integer p;
 
     for (p = 0; p < PATHS; p = p + 1) begin
       if (!rst_n) begin
-        usable_reg[p]       <= 1'b0;
-        round_room_reg[p]   <= 1'b0;
-        round_score_reg[p]  <= 1'b0;
-        round_weight_reg[p] <= {WEIGHT_W{1'b0}};
+        usable_reg[p]      <= 1'b0;
+        round_room_reg[p]  <= 1'b0;
+        round_score_reg[p] <= 1'b0;
+        round_total_reg[p] <= {SUM_W{1'b0}};
       end else begin
         usable_reg[p] <= path_usable[p];
         round_room_reg[p] <= path_usable[p] && room_new[p] && !taken[p];
         round_score_reg[p] <= path_usable[p] && room_new[p] && !taken[p];
-        round_weight_reg[p] <= (path_usable[p] && room_new[p] && !taken[p]) ? weight[p]
-                                                                           : {WEIGHT_W{1'b0}};
+        round_total_reg[p] <= round_total_next[p];
       end
     end
   end
@@ -640,7 +662,6 @@ module tro_multipath_sched #(
   // loses the round's total. Bundles have their own paths, so all four
   // choices are made at once.
   reg [      PATHS-1:0] pick;
-  reg [      SUM_W-1:0] total       [0:BUNDLES-1];
   reg [PATHS*PATHS-1:0] score_beats;
 
   // Score order of every pair of paths, from registers so that the pick
@@ -682,18 +703,9 @@ module tro_multipath_sched #(
   end
 
   always @* begin : new_choice
-    integer b;
     integer p;
     integer other;
 
-    for (b = 0; b < BUNDLES; b = b + 1) begin
-      total[b] = {SUM_W{1'b0}};
-      for (p = 0; p < PATHS; p = p + 1) begin
-        if (bundle_paths[b][p]) begin
-          total[b] = total[b] + {{(SUM_W - WEIGHT_W) {1'b0}}, round_weight_reg[p]};
-        end
-      end
-    end
     for (p = 0; p < PATHS; p = p + 1) begin
       pick[p] = path_open[p];
       for (other = 0; other < PATHS; other = other + 1) begin
@@ -723,15 +735,9 @@ module tro_multipath_sched #(
 
   always @* begin : score_step
     integer p;
-    integer b;
 
     for (p = 0; p < PATHS; p = p + 1) begin
-      path_total = {SUM_W{1'b0}};
-      for (b = 0; b < BUNDLES; b = b + 1) begin
-        if (path_member[p][b]) begin
-          path_total = path_total | total[b];
-        end
-      end
+      path_total = round_total_reg[p];
       score_lose[p] = score_gain[p] - {{(SCORE_W + 1 - SUM_W) {1'b0}}, path_total};
 
       ahead_hold = {{(AHEAD_W - SCORE_W) {score_reg[p][SCORE_W-1]}}, score_reg[p]}
