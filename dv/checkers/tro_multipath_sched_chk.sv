@@ -347,7 +347,7 @@ module tro_multipath_sched_chk #(
       total = 0;
       for (int o = 0; o < PATHS; o++)
         if (cfg_q[o*BundleW+:BundleW] == cfg_q[p*BundleW+:BundleW] && round_expected[o])
-          total += weight_q[o*`TRO_WEIGHT_W+:`TRO_WEIGHT_W];
+          total += int'(weight_q[o*`TRO_WEIGHT_W+:`TRO_WEIGHT_W]);
       if (round_total_reg[p] != total[8:0]) round_total_ok = 1'b0;
       if (score_order_reg[p] != score_reg[p]) score_copies_ok = 1'b0;
     end
