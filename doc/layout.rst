@@ -1,7 +1,7 @@
 Layout flow
 ===========
 
-The whole block holds some 3.2 million cells, far more than one layout run
+The whole block holds some 3.4 million cells, far more than one layout run
 can take, so ``make pnr`` lays the block out unit by unit. Every unit goes
 through the same steps with one flow config and one constraint file. A unit
 is synthesized exactly as ``make synth`` builds it, placed and routed with the
@@ -304,25 +304,25 @@ counts below are those of synthesis at full size.
    * - ``tro_multipath_sched``, ``tro_path_manager``, ``tro_esc_queue``,
        ``tro_soft_rx``
      - whole
-     - 7,976 to 32,258 cells
+     - 8,803 to 32,258 cells
    * - ``tro_csr``
      - ``PATHS=2 BUNDLES=1``
-     - 41,349 cells at full size
+     - 39,573 cells at full size
    * - ``tro_switch_sched``
      - ``PATHS=2 BUNDLES=1 SLOTS=64``
      - 78,396 cells at full size
    * - ``tro_flit_store``
      - ``PATHS=2 BUNDLES=1 SLOTS=64 WRITERS=3 WINDOW=32``
-     - 220,463 cells at full size
+     - 222,048 cells at full size
    * - ``tro_hard_decoder``
      - by its submodules, and whole
-     - 102,818 cells and 16 macros
+     - 104,567 cells and 16 macros
    * - ``tro_link_rx``
      - by its submodules, and whole
-     - 40,510 cells
+     - 40,651 cells
    * - ``tro_link_tx``
      - by its submodules, and whole
-     - 62,095 cells
+     - 67,795 cells
    * - ``tro_soft_decoder``
      - by its submodules, the SISO unit by its stages
      - 366,698 cells
@@ -352,15 +352,15 @@ parameter, or by its own submodules.
      - Size and note
    * - Hard decoder
      - ``tro_hd_row_stage``
-     - 15,403
+     - 15,417
      - whole
    * -
      - ``tro_hd_engine``
-     - 26,158
+     - 26,510
      - whole
    * -
      - ``hd_frame_out_2`` (``tro_hd_frame_out``)
-     - 43,319
+     - 44,919
      - ``SLOTS=2`` (the decoder has 3), its size parameter
    * -
      - ``tro_hd_escalation``
@@ -368,7 +368,7 @@ parameter, or by its own submodules.
      - whole, 16 macros of the soft hold RAM's shape
    * - Link receive
      - ``tro_lrx_window``
-     - 3,483
+     - 3,661
      - whole
    * -
      - ``ram_1r1w_link`` (``tro_ram_1r1w``)
@@ -416,11 +416,11 @@ The logic of each parent outside its submodules (its glue) is not laid out
 apart from them, because the flow takes a unit flat from its RTL. A glue level
 alone would need its submodules as placed blocks with abstracts and timing
 models, which this flow does not build. By the difference between the unit and
-its submodules in synthesis, the glue holds some 3,100 cells of the hard
+its submodules in synthesis, the glue holds some 2,900 cells of the hard
 decoder, 7,600 of link receive and 1,800 of a SISO unit. In the soft decoder
 the submodules alone come to more cells than the unit, because synthesis
-merges the decoder logic across their borders. Link receive (40,510 cells), link transmit
-(62,095) and the hard decoder (102,818) are therefore also laid out whole,
+merges the decoder logic across their borders. Link receive (40,651 cells), link transmit
+(67,795) and the hard decoder (104,567) are therefore also laid out whole,
 which covers their glue. The hard decoder holds the escalation's 16 macros and
 takes the escalation's settings, at 16% utilization, where two columns hold
 the macros as in the escalation's own core. The soft decoder (366,698) is not
@@ -442,8 +442,9 @@ from ``make build/synth/UNIT.result`` of the unit alone. The rows were not
 all run on one tree. A unit whose RTL changed last was run on the tree that
 carried that change, and the others come from an earlier run. The common
 cells and the two RAM shapes are not listed here, and their cell counts after
-synthesis are in the layout table below. The whole block's full-size run is
-given in the README (Timing at 533 MHz).
+synthesis are in the layout table below. The whole block's full-size run,
+which synthesis builds for 90% of the period, is given in the README (Timing
+at 533 MHz).
 
 .. list-table::
    :header-rows: 1
@@ -535,11 +536,11 @@ given in the README (Timing at 533 MHz).
      - 147.4
    * - ``tro_multipath_sched``
      - Multipath scheduler
-     - 8,426
+     - 8,803
      - 0
-     - 1,083
-     - 17
-     - 59.8
+     - 1,128
+     - 10
+     - 3.5
    * - ``tro_path_manager``
      - Path manager
      - 28,820
@@ -968,11 +969,11 @@ in ps, on the extracted wires. The area is that of the cells and macros
      - pass
    * - ``tro_multipath_sched``
      - whole
-     - 8,426, 9,522 (174)
+     - 8,803, 9,941 (160)
      - 0
-     - 1,176, 44%
-     - 72.7, 402.2
-     - 9.4, 10.2
+     - 1,223, 44%
+     - 80.5, 399.8
+     - 9.8, 9.9
      - 0
      - equivalent
      - pass
@@ -1141,7 +1142,7 @@ equivalent.
      -
      - equivalent
    * - ``tro_top``
-     - 3,392,185
+     - 3,390,726
      - see below
      - not run
 
@@ -1213,10 +1214,10 @@ the committed RTL.
      - 17 s
      - 480 MB
    * - ``top_link`` 1
-     - whole block, 3,392,185 cells and 432 macros
+     - whole block, 3,390,726 cells and 432 macros
      - pass: 1,048 bench checks, every link up and the traffic delivered and
        checked by the scoreboard, 6,275 cycles after reset with no unknown
        control output, 11,717 transfers (``m_tx_valid`` beats and APB reads)
        with known fields
-     - 95 s
-     - 7.1 GB
+     - 115 s
+     - 6.7 GB

@@ -46,7 +46,7 @@ pnr_path_lists := rtl/common.f rtl/path.f
 pnr_core_lists := rtl/common.f rtl/core.f
 
 # Hard decoder: row stage, engine, pass buffer and escalation. The pass
-# buffer holds 43,319 cells at the decoder's three slots, so it is laid out
+# buffer holds 44,919 cells at the decoder's three slots, so it is laid out
 # at two (SLOTS is its size parameter). The hard decoder is laid out whole as
 # well, like link receive, because its own logic outside these submodules
 # cannot be laid out apart from them.
@@ -56,7 +56,7 @@ PNR_PARAMS_hd_frame_out_2 := SLOTS=2 SLOT_W=2
 
 # Link receive: the flit check is the common cell, and the two payload
 # buffers are 1R1W RAMs of six 512-bit words. Link receive is laid out whole
-# as well, 510 cells past the 40,000, because its own logic outside these
+# as well, 651 cells past the 40,000, because its own logic outside these
 # submodules cannot be laid out apart from them.
 PNR_LINK_RX_UNITS := tro_lrx_window ram_1r1w_link tro_link_rx
 PNR_TOP_ram_1r1w_link := tro_ram_1r1w
@@ -70,8 +70,9 @@ PNR_UNDEFINED_READS_ram_1r1w_link := 1
 
 # Link transmit: the three frame buffers and the CRC terms of a stored or
 # replayed word, of the fixed fields and of the trailer. Like link receive it
-# is laid out whole as well (62,095 cells), because its own logic outside
-# these submodules cannot be laid out apart from them.
+# is laid out whole as well (67,795 cells), because its own logic and that of
+# its payload and frame parts outside these submodules cannot be laid out
+# apart from them.
 PNR_LINK_TX_UNITS := tro_ltx_buffer crc32_data_word crc32_data_fixed crc32_state_trailer tro_link_tx
 PNR_TOP_crc32_data_word := tro_crc32_data
 PNR_LIST_crc32_data_word := rtl/common.f
