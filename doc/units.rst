@@ -145,7 +145,7 @@ Path manager modules
    * - ``tro_pm_park``
      - The bundle load, the choice of the path to drain and the wake of parked paths on demand.
 
-The manager works from a registered copy of every path's bundle and position and of the time limits ``cfg_holdoff``, ``cfg_wake_timeout``, ``cfg_power_timeout`` and ``cfg_drain_limit``, so a new value takes effect one cycle after it arrives. Software changes a bundle or position only while the path is DOWN, and such a path receives nothing. The outputs that carry the bundle or position (``ctl_info_out``, ``ls_word_out``, ``partner_tx_state``, ``partner_park``, ``credit_load``) follow the configuration itself.
+The manager works from registered copies of every path's bundle and position, one for each group of readers, and from a registered copy of the time limits ``cfg_holdoff``, ``cfg_wake_timeout``, ``cfg_power_timeout`` and ``cfg_drain_limit``, so a new value takes effect one cycle after it arrives. Software changes a bundle or position only while the path is DOWN, and such a path receives nothing. The outputs that carry the bundle or position (``ctl_info_out``, ``ls_word_out``, ``partner_tx_state``, ``partner_park``, ``credit_load``) follow the configuration itself.
 
 Received link-state words are applied in path order within the cycle, as the interface specification requires, but ``tro_pm_link_state`` does not walk the paths one after the other. Once a word is applied, the next word applied in its bundle is the first higher one that is forced (``INIT``, or ``RESTART`` for its own position) or newer than or equal to it, whatever the newest counter was. The successor of every word, and the words that each chain of successors reaches, therefore come from the received words alone. The newest counter of a bundle only picks the first word of the bundle that is forced or newer than or equal to it, and the last word of the chain from there becomes the newest counter and the partner view. A flit's credit is judged against the last applied word below it in the bundle, or against the newest counter when there is none. For example, with a newest counter of 10 and words on paths 1, 4 and 6 of one bundle with counters 9, 12 and 11, the chain starts at path 4 and ends there. Path 6 is judged against 12, so its credit is not taken and 12 becomes the newest counter. A bundle has at most four enabled paths, so a chain has at most three steps.
 
