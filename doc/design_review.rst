@@ -804,30 +804,37 @@ Later findings
        a burst during the first copy's load) and ``top_link`` seed 119,
        both failing with the old checker
    * - LF-26
-     - The full-size synthesis on the release RTL misses by 53.6 ps in its
-       timing report (TNS -536.0 ps), at ten bits of one path's score in
-       the multipath scheduler. Every pick compared every pair of path
-       scores in the cycle that also updates them, so path 7's score
-       register, a flop of the smallest drive, fed 24 loads and an
-       inverter 17 more, unbuffered, ahead of the pick and the score
-       select.
+     - The full-size synthesis misses 533 MHz in its timing report, on the
+       release RTL by 53.6 ps at one path's score in the multipath
+       scheduler, and after that was mended by 67.6 ps at the path
+       manager's last acknowledged base. Each time a register of the
+       smallest drive fed tens to hundreds of loads through a gate or two
+       that synthesis left unbuffered, with slews over 500 ps, and which
+       such net failed changed with every tree.
      - Setup miss at 533 MHz at full size
-     - The order of every pair of scores is compared a cycle ahead, for no
-       move and for a move of either path's bundle, and held in registers
-       that last cycle's moves select, so the pick reads registers only and
-       picks exactly as before. The bus order of the held grants is kept
-       in registers too. A registered record select in the path manager was
-       tried as a second step and taken back, because the path manager
-       then failed on its own. The full-size runs on the change gave -5.3
-       ps, -120.7 ps, -167.3 ps and -53.5 ps on intermediate trees and
-       -67.6 ps (TNS -852.6 ps) on the committed RTL, each time through
-       other heavy nets that synthesis left unbuffered, so the miss stays
-       listed.
-     - The multipath scheduler checker's ``a_order_ahead``,
-       ``a_offer_counted`` and ``a_bus_order`` (each catches planted faults
-       on a copy of the RTL), ``top_link`` seeds 1, 3, 12, 93, 94, 98, 100
-       and 110, ``make build/synth/tro_multipath_sched.result``, the
-       scheduler's layout, and ``make synth`` of ``tro_top``
+     - Registers that drove such loads on paths near the period got copies,
+       one per group of readers and kept apart in synthesis, or decodes
+       formed a cycle ahead: the path manager's bundle, position, ACK
+       record select and bundle members, the multipath scheduler's score
+       order, rooms, round totals and scores, the register block's counter
+       write selects, the flit store's read hits, commit destination and
+       release and discard marks, link transmit's read and frame state,
+       link receive's window round and the hard decoder's step and frame
+       word selects. Every port behaves as before, cycle for cycle.
+       Because the whole block is never laid out and its report counts
+       wide nets unbuffered, synthesis builds it for 90% of the period.
+       It then meets the clock with 146.6 ps in the report and 197 ps in
+       the estimate. Built for the full period it gives 29 ps in the
+       estimate and -180.2 ps in the report, at the encoder's beat count
+       from ``m_tx_ready``, which stays listed.
+     - Each unit checker asserts that every copy and every decode formed a
+       cycle ahead equals its source (for example ``a_record_select``,
+       ``a_round_ahead``, ``a_rd_hit_copies``, ``a_frame_copies``,
+       ``a_round_place_copies``, ``a_engine_start_copies``), each shown to
+       fire on a planted fault in a copy of the RTL. The unit benches,
+       ``top_link`` in both simulators, the flit store proofs, the unit
+       layouts and equivalence proofs, ``make synth`` of ``tro_top`` and
+       the gate-level ``top_link`` seed 1 on its netlist
    * - LF-27
      - The partner requests an initialization of bundle 0, and its control
        flits carry the credits that its store grants while it requests. The
