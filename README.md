@@ -17,7 +17,7 @@ Each path has its own slice. The receive adapter locks on the alignment markers 
 
 ## Status
 
-This is release 1.0. Every feature of the requirements is built and joined at the top, the block carries traffic end to end, and no data corruption or hang is known. The CI checks pass (formal proofs, mutants, lint, tests, elaboration and coverage). The throughput, latency, accuracy and low-load targets are met, and the bad-path target is met once the path has turned DEGRADED. The top bench's smoke test passes on the whole block's netlist from unknown values. Three sign-off checks fail. The whole block misses 533 MHz in the timing report of its last full-size synthesis, the unit port budget of layout adds up to more than one period between two units, and the soft decoder's own logic outside its submodules is not laid out. One restart case of the design review (LF-3) can stall a path until a timeout ends it, under settings that the defaults rule out. These and the other open cases are listed under Known issues.
+This is release 1.0. Every feature of the requirements is built and joined at the top, the block carries traffic end to end, and no data corruption or hang is known. The CI checks pass (formal proofs, mutants, lint, tests, elaboration and coverage). The throughput, latency, accuracy and low-load targets are met, and the bad-path target is met once the path has turned DEGRADED. The whole block's full-size synthesis meets 533 MHz, and the top bench's smoke test passes on its netlist from unknown values. Two sign-off checks fail. The unit port budget of layout adds up to more than one period between two units, and the soft decoder's own logic outside its submodules is not laid out. One restart case of the design review (LF-3) can stall a path until a timeout ends it, under settings that the defaults rule out. These and the other open cases are listed under Known issues.
 
 The top-level bench runs 76 tests by seed in the simulator and in Verilator, from bring-up, loss and replay through the soft path, health and power, the register map, the review cases and the closure tests to eight seeds of a mixed random test (test plan, Top-level tests). On every seed the link-partner model checks its unused credits against the specification's bound, every control flit of the block against the rule for missing records and the PSNs of the block's frames, and every bench starts its flops and RAMs from a random state.
 
@@ -91,13 +91,13 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 
 ### Timing at 533 MHz
 
-Setup slack is judged by synthesis's layout estimate at the slow corner, with the timing report's own slack beside it, and both must be positive. `make synth` builds the whole block at full size as unit `tro_top` (about 15 minutes and 8 GB), on the RTL as committed.
+Setup slack is judged by synthesis's layout estimate at the slow corner, with the timing report's own slack beside it, and both must be positive. `make synth` builds the whole block at full size as unit `tro_top` (about 20 minutes and 8 GB), on the RTL as committed. The whole block is never laid out, so no repair buffers its wide nets and its timing report counts them unbuffered. Synthesis therefore builds it for 90% of the period (`SYN_AIM_tro_top` in `syn/synth.mk`), and times it at 533 MHz. The units are built for the full period, because layout repairs their nets.
 
 | Unit | Cells | Macros | Area (um2) | Setup slack, estimate | Setup slack, timing report | Hold slack, fast corner, before the clock tree |
 |---|---|---|---|---|---|---|
-| Whole block, full size | 3,367,898 | 432 | 860,372 | 20 ps | -67.6 ps, TNS -852.6 ps | -21.5 ps |
+| Whole block, full size | 3,390,726 | 432 | 869,641 | 197 ps | 146.6 ps, TNS 0 | -21.5 ps |
 
-The failing endpoints are spread over four units: the path manager's last acknowledged base (`acked_base_reg`, -67.6 ps), from one path's registered position through a flop of the smallest drive with 20 loads, an inverter with 36 and an AND gate with 84 loads at a slew of 532 ps; the multipath scheduler's scores from its taken flags (-44.7 ps); a counter of the register block (-37.7 ps); and link transmit's output word from a flit store stage register (-28.2 ps). Synthesis left these heavy nets unbuffered. Hold is left for layout to repair. Every unit's own synthesis, its layout, the equivalence proofs and the netlist simulations are given in the layout flow document (Synthesis by unit, Layout by unit, Equivalence, Netlist simulation).
+The worst path of the report ends at the multipath scheduler's round total. Registers that drove tens to hundreds of loads on paths near the period have copies, one per group of readers, or decodes formed a cycle ahead, and each unit's checker asserts that these equal their source on every cycle. They are the path manager's bundle, position, ACK record select and bundle members, the multipath scheduler's rooms, round totals and scores, the register block's counter write selects, the flit store's read hits, commit destination and release and discard marks, link transmit's read and frame state, link receive's window round, and the hard decoder's step and frame word selects. Hold is left for layout to repair. Every unit's own synthesis, its layout, the equivalence proofs and the netlist simulations are given in the layout flow document (Synthesis by unit, Layout by unit, Equivalence, Netlist simulation).
 
 ## Building and testing
 
@@ -137,9 +137,9 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Timing and layout
 
-- Full-size timing is not closed. On the RTL as committed the whole block misses 533 MHz by 67.6 ps in the timing report of `make synth` (TNS -852.6 ps, 20 ps in the estimate), more than the 48.9 ps listed for the previous release. Full-size runs on trees that differed only in the multipath scheduler, the replay buffer window and the top's room gate gave -5.3 ps, -120.7 ps, -167.3 ps, -53.5 ps and -67.6 ps, each time through other heavy nets that synthesis leaves unbuffered (a score register, the path manager's registered positions, a replay buffer's next PSN, a flit store stage register), so the spread between runs is larger than the margin and no single RTL fix has held (design review, LF-23 and LF-26). No layout of the whole block confirms these figures.
+- The whole block meets 533 MHz in its timing report only as synthesis builds it, for 90% of the period. Built for the full period, as the units are, the same RTL meets the clock in the estimate (29 ps) but misses by 180.2 ps in the timing report (TNS -19,296.5 ps), at the encoder's beat count from the top's `m_tx_ready`, which arrives at 30% of the period and fans out through the encoder's and link transmit's loads unbuffered. No layout of the whole block confirms either figure.
 - The unit port budget of layout adds up to 140% of the period. Every input arrives at 30% and every output is due by 70% (layout flow document, Constraints and port budget), so layout does not time the paths between units and only the whole block's flat synthesis does. Making the budgets add up to one period would change every unit's constraints and need all 41 layout units laid out again, which was not done.
-- Seven units have less than the 25 ps of setup slack in synthesis's estimate that we aim for as margin for the whole block: the product-code encoder, link transmit, the flit store, the multipath scheduler, the soft decoder, the path manager and the hard decoder, and the path manager and the replay buffer in the timing report too (layout flow document, Synthesis by unit). Synthesis builds a unit just fast enough, and the figures move with small edits, by some 20 ps in the path manager and from -117.4 to 100.6 ps in the flit store's timing report over five forms of its last change that are equal in function.
+- Seven units have less than the 25 ps of setup slack that we aim for as margin for the whole block: the product-code encoder, link receive, the soft decoder, the multipath scheduler and the path manager in synthesis's estimate, and the replay buffer, the flit store, the multipath scheduler and the path manager in the timing report (layout flow document, Synthesis by unit). Synthesis builds a unit just fast enough, and the figures move with small edits, by some 20 ps in the path manager and from -117.4 to 100.6 ps in the flit store's timing report over five forms of one change that are equal in function.
 - Layout does not cover the soft decoder's own logic, its array (155,834 cells of flops with no submodule or size parameter) included. Laying it out would need placed submodules with abstracts, which this flow does not build, or one run of 366,698 cells (layout flow document, Units and sizes).
 - The hard decoder, link transmit and link receive are laid out whole past the 40,000 cells of one piece that the requirements name, because their own logic cannot be laid out apart from their submodules.
 - The whole `make pnr` has not been run in one go. Each of its 41 units was run alone with `make build/pnr/UNIT.result`.
@@ -189,7 +189,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 - The soft-path tests run at the line rate of 77.9% valid beats, because with every beat valid all 16 escalations of the overflow test overflow. The soft patterns in `dv/tests/cases` were checked against the model on the model's frames, not on the bench's, and the block's counters confirm each outcome at run time.
 - Verilator counts only statements inside processes, so continuous assignments (the CRC and syndrome XOR trees, `tro_crc32_*` and `tro_ram_sp_tile`) are not measured by `make coverage`. The `common_crc32` and `common_flit_check` benches and the top bench exercise them.
 - At gate level the top bench checks the block only at its ports and through its scoreboard, because the top checker, the unit checkers and the soft commit monitors have nothing in a flat netlist to bind to, and seeds 96, 97, 99 and 118 to 120 are compiled out. Only the datapath benches and the top bench's seed 1 were run at gate level, each by its own `make build/gls/BENCH/SEED.result`, not as one `make gls`.
-- A gate-level run from X has two limits that come from the whole block's synthesis log and were not tested. Synthesis made 1,373 register bits constants, taking those that no reset sets to power up with that value, so they never start unknown in the netlist, and reads that can pass the end of an array (link transmit's frame buffers, the 1R1W RAM wrapper's six-word flop form) give X in the RTL and any value in the netlist.
+- A gate-level run from X has two limits that come from the whole block's synthesis log and were not tested. Synthesis made 6,414 register bits constants, taking those that no reset sets to power up with that value, so they never start unknown in the netlist, and reads that can pass the end of an array (link transmit's frame buffers, the 1R1W RAM wrapper's six-word flop form) give X in the RTL and any value in the netlist.
 
 ### Running the checks
 
