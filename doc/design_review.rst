@@ -820,7 +820,11 @@ Later findings
        write selects, the flit store's read hits, commit destination and
        release and discard marks, link transmit's read and frame state,
        link receive's window round and the hard decoder's step and frame
-       word selects. Every port behaves as before, cycle for cycle.
+       word selects. Each change is meant to keep its unit's ports as
+       they were, cycle for cycle. The benches and checkers pass on it, and
+       link receive's window was proved equal to its old RTL. A proof of
+       an earlier form of the multipath scheduler's change against its old
+       RTL ended undecided, and the other units were not compared.
        Because the whole block is never laid out and its report counts
        wide nets unbuffered, synthesis builds it for 90% of the period.
        It then meets the clock with 146.6 ps in the report and 197 ps in

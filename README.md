@@ -48,7 +48,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Fast-path latency, last beat in to first beat out, no contention | at most 48 cycles | 42 cycles worst of 64 lone flits (mean 38.9) | `make test` (`top_link` seed 3) |
-| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5 | at least 98% of payload capacity over 100,000 cycles, no loss | 98.95% (77,069 of 77,889 flits), none lost; 98.17% over the bench's 10,000-cycle window | `make throughput`; `make test` (`top_link` seed 12) |
+| Throughput, eight paths at line rate, uniform random traffic, raw BER 1e-5 | at least 98% of payload capacity over 100,000 cycles, no loss | 98.94% (77,053 of 77,877 flits), none lost; 98.15% over the bench's 10,000-cycle window in the simulator (98.07% in Verilator) | `make throughput THROUGHPUT_SIMULATOR=verilator`; `make test` (`top_link` seed 12) |
 | Two four-path bundles at full load, uniform and then bursty traffic | no figure for one bundle; no loss, credits within the specification's bound | uniform 99.47% and 99.88% (99.68% together), bursty 87.26% and 99.51% (93.38%), none lost; at most 69 unused credits on one VC (bound 99) | `make test` (`top_link` seed 98) |
 | Load moving between two four-path bundles | no loss, credits within the bound | the newly busy bundle 96.56%, 97.03% and 97.80% over 4,000 cycles after each move in the simulator (96.53%, 97.40% and 97.91% in Verilator); at most 47 unused credits (bound 99), none lost | `make test` (`top_link` seed 110) |
 | Repeated losses on one path of a four-path bundle | every flit delivered once and in order, each within the replay wait bound of the test plan | 18 flits lost in bursts stored after at most 373 cycles (bound 3,628) and 121 lost in blackouts after 1,297 (bound 21,549) in the simulator, 416 and 1,346 in Verilator; 3 replay timeouts and no DOWN on the lossy path, none lost | `make test` (`top_link` seed 112) |
@@ -64,7 +64,7 @@ The specification is `doc/interface.rst` (ports, lane format, code block, frame,
 | Replay buffer formal proof at 4 data entries | proved | no loss, no duplicate replay, request, mark lag, free report and PSN bounds, with `PSN_LOW` held at the PSN that link transmit names, bounded at depth 11 (12 in `make formal-deep`); replay offers (at most 3 others, within 10 cycles) unbounded | `make formal`, `make formal-deep` |
 | Protocol models | no deadlock; ownership, data and order hold | all four to exhaustion with deadlock detection and a liveness property, 676,895, 291,380, 748,812 and 11,652 states in 289, 101, 237 and 1 s on a loaded machine | `make model` |
 | Mutants | 30 one-line faults, killed or waived with a reason | 28 killed, M13 and M35 waived as equivalent | `make mutants` |
-| Line and branch coverage | 90% each | lines 99.2% (4,570 of 4,608), branches 98.7% (1,495 of 1,514), over 136 Verilator runs of 16 benches; 334 of 339 covergroup bins and cover properties hit, the other five listed with reasons in `dv/coverage_gaps` | `make coverage` |
+| Line and branch coverage | 90% each | lines 99.1% (4,837 of 4,882), branches 98.7% (1,555 of 1,576), over 136 Verilator runs of 16 benches; 336 of 341 covergroup bins and cover properties hit, the other five listed with reasons in `dv/coverage_gaps` | `make coverage` |
 
 What each test and proof checks and assumes is given in the test plan. M13 survives because the slot's output bundle is written before it is read, and M35 shifts only the receive adapter's word counter before lock, which is shown by reasoning and not by proof.
 
@@ -74,19 +74,19 @@ Coverage by unit, from the same `make coverage` run (files with no process, such
 |---|---|---|
 | Common cells | 92 of 92 (100.0%) | 54 of 54 (100.0%) |
 | Receive adapter | 156 of 156 (100.0%) | 56 of 56 (100.0%) |
-| Hard decoder | 282 of 282 (100.0%) | 132 of 132 (100.0%) |
+| Hard decoder | 337 of 337 (100.0%) | 142 of 142 (100.0%) |
 | Product-code encoder | 52 of 52 (100.0%) | 24 of 24 (100.0%) |
-| Link receive | 334 of 334 (100.0%) | 147 of 148 (99.3%) |
-| Link transmit | 238 of 253 (94.1%) | 130 of 134 (97.0%) |
+| Link receive | 361 of 361 (100.0%) | 157 of 158 (99.4%) |
+| Link transmit | 327 of 351 (93.2%) | 161 of 168 (95.8%) |
 | Replay buffer | 380 of 380 (100.0%) | 130 of 130 (100.0%) |
 | Escalation queue | 242 of 247 (98.0%) | 70 of 70 (100.0%) |
 | Soft decoder | 437 of 439 (99.5%) | 136 of 136 (100.0%) |
 | Soft flit check | 143 of 143 (100.0%) | 54 of 54 (100.0%) |
-| Flit store | 615 of 625 (98.4%) | 174 of 174 (100.0%) |
-| Switch scheduler | 291 of 291 (100.0%) | 70 of 70 (100.0%) |
-| Multipath scheduler | 362 of 364 (99.5%) | 63 of 66 (95.5%) |
-| Path manager | 567 of 569 (99.6%) | 151 of 160 (94.4%) |
-| Register block | 243 of 243 (100.0%) | 74 of 74 (100.0%) |
+| Flit store | 642 of 652 (98.5%) | 178 of 178 (100.0%) |
+| Switch scheduler | 291 of 291 (100.0%) | 69 of 70 (98.6%) |
+| Multipath scheduler | 376 of 378 (99.5%) | 63 of 66 (95.5%) |
+| Path manager | 619 of 621 (99.7%) | 155 of 164 (94.5%) |
+| Register block | 244 of 244 (100.0%) | 74 of 74 (100.0%) |
 | Top and path slice | 138 of 138 (100.0%) | 32 of 32 (100.0%) |
 
 ### Timing at 533 MHz
@@ -129,7 +129,7 @@ It prints one summary line for each of the six targets, the total and its own wa
 
 Failing cases that are known and listed in `dv/known_failures` are reported but do not fail `make test`. A Verilator build compiles on `VERILATOR_BUILD_JOBS` cores, or on make's `JOBS` (every core by default). The top bench's Verilator build needs about 7 minutes on eight free cores, so CI starts every check at a lower priority and gives the Verilator builds theirs back. `make test` runs the mixed random seeds in a short window with every event and check of the full run. The flow tools, their versions and which step each runs are described in `tools/README.rst`.
 
-The last run from a fresh clone, with an empty HOME, on eight cores and on the RTL as committed, took 58 min 30 s of wall clock, against the aim of half an hour, with one other top-bench Verilator run on the machine in its first five minutes. It counted 746 checks passed and 0 failed (formal 12, mutants 30, lint 118, test 386, elab 24 and coverage 176), with the two listed `link_rx` seed 3 runs reported apart.
+The last run from a fresh clone, with an empty HOME, on eight cores and on the RTL as committed, took 45 min 38 s of wall clock, against the aim of half an hour, with a throughput run in Verilator on the machine in its first ten minutes. It counted 748 checks passed and 0 failed (formal 12, mutants 30, lint 120, test 386, elab 24 and coverage 176), with the two listed `link_rx` seed 3 runs reported apart.
 
 Python 3 with numpy, galois and pytest runs the reference model. The simulator, synthesis, Verilator, slang, Verible, SymbiYosys and rumur must be on `PATH`.
 
@@ -172,6 +172,7 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Verification
 
+- The register copies and the decodes formed a cycle ahead (Timing at 533 MHz) are meant to leave every unit's ports as they were, cycle for cycle. Only link receive's window was proved equal to its old RTL. The other units rest on their benches, the top bench in both simulators and the checkers' assertions that each copy equals its source.
 - Link receive's two frame buffers rely on the store's write grant deadline (unit interfaces) and on the PHY's bound on bursts (interface specification). The deadline is proved only bounded, and it holds only while the store has a free slot, which the credit rule gives and no proof covers. A grant nine cycles after every request would overrun the buffers at the fifth back-to-back frame, which `link_rx` seed 3 shows as a listed known failure, and the top bench sends blocks at the line rate, not faster.
 - The formal proofs are bounded except those of the FIFO, the arbiter, the flit store's slot range and the replay buffer's offers. The flit store proof has one bundle, leaves out unrouted flits and a writer that asks again before its commit is done, and cannot run out of slots within its depth (test plan, Flit store proof).
 - The replay buffer proof assumes that no flit is sent in the first three cycles after a restart. The window ignores a send in the first two, which the restart exchange keeps out of reach at the top.
@@ -193,6 +194,6 @@ Python 3 with numpy, galois and pytest runs the reference model. The simulator, 
 
 ### Running the checks
 
-- CI misses its half-hour aim. The last fresh-clone run took 58 min 30 s on eight cores of a nearly idle machine, and the simulator runs of the top bench's seeds (the release tests of seeds 118 to 120 take 2 to 6 minutes each) and the top mutants fill most of it. The run stays well inside CI's two-hour limit. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
+- CI misses its half-hour aim. The last fresh-clone run took 45 min 38 s on eight cores, and the simulator runs of the top bench's seeds (the release tests of seeds 118 to 120 take 2 to 6 minutes each) and the top mutants fill most of it. The run stays well inside CI's two-hour limit. The wall-clock limits are generous for that reason (40 minutes a test run, 30 minutes a lint), and the benches' cycle watchdogs end a hang.
 - Under heavy machine load (a load average of 35 to 75 on eight cores) the simulator sometimes reports an internal fault of its optimizer, starts the run again at a lower optimization level and then either passes the bench's wall-clock limit or stops because the new start printed other output. It was not seen at a load average under 20.
 - Verilator's generated makefile names the two outputs of the soft decoders' line unit block as two targets of one rule, so a parallel build can verilate it twice at once and a compile can read a header being written. A CI run that meets this race fails every Verilator seed of the top bench, and starting it again passes.
